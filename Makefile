@@ -1,0 +1,77 @@
+# Flint-DDRC build frame: every target calls the standard tools; see README.md.
+#   make lint      Verilator -Wall and slang on each configuration, Verible format check
+#   make test      cocotb/pyuvm suite on Verilator, both configurations
+#   make elab      Yosys reads the design: no latch, loop, undriven or multiply driven net
+#   make bench     performance targets at camera-soc, one table
+#   make synth     camera-soc through Yosys (slang) and OpenROAD timing on ASAP7
+#   make formal    SymbiYosys proofs of the small control blocks
+SHELL      := /bin/bash
+CONFIGS    ?= camera_soc doorbell_cam
+PYTHON     ?= $(shell command -v python3.11 || command -v python3)
+VENV       := build/venv
+VPY        := $(VENV)/bin/python
+BUILD      := build
+RTL_F      := rtl/fl_ddrc.f
+TS         := --timescale 1ns/1ps
+export PATH := /usr/local/bin:$(PATH)
+
+.PHONY: all lint lint-verilator lint-slang lint-format elab test bench synth formal venv clean
+
+all: lint elab test
+
+$(VENV)/.done: dv/requirements.txt
+	$(PYTHON) -m venv $(VENV)
+	$(VPY) -m pip install --quiet --disable-pip-version-check -r dv/requirements.txt
+	touch $@
+
+venv: $(VENV)/.done
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for c in $(CONFIGS); do \
+	  echo "verilator lint: $$c"; \
+	  verilator --lint-only -Wall $(TS) lint/verilator.vlt -f rtl/cfg/$$c.f -f $(RTL_F) \
+	    --top-module fl_ddrc || exit 1; \
+	done
+
+lint-slang:
+	@for c in $(CONFIGS); do \
+	  echo "slang: $$c"; \
+	  slang -Weverything $(TS) --top fl_ddrc -f rtl/cfg/$$c.f -f $(RTL_F) \
+	    $$(cat lint/slang.waivers | grep -v '^#') || exit 1; \
+	done
+
+lint-format:
+	@fail=0; for f in $$(grep -v '^[-+#]' $(RTL_F)) rtl/top/fl_ddrc.v; do \
+	  verible-verilog-format --flagfile lint/verible.flags --verify $$f >/dev/null 2>&1 \
+	    || { echo "format: $$f"; fail=1; }; \
+	done; exit $$fail
+
+elab:
+	@for c in $(CONFIGS); do \
+	  echo "yosys elab: $$c"; \
+	  mkdir -p $(BUILD)/elab; \
+	  yosys -q -l $(BUILD)/elab/$$c.log -p "read_slang $(TS) --top fl_ddrc \
+	    $$(tr '\n' ' ' < rtl/cfg/$$c.f) -f $(RTL_F); \
+	    hierarchy -check -top fl_ddrc; proc; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr %u %u fl_clk_gate %n %i; \
+	    check -assert" || exit 1; \
+	done
+
+test: venv
+	$(VPY) dv/run.py --configs $(CONFIGS)
+
+bench: venv
+	$(VPY) dv/run.py --configs camera_soc --bench
+
+synth:
+	$(MAKE) -C syn synth
+
+formal:
+	@for f in dv/formal/*/*.sby; do \
+	  echo "sby: $$f"; (cd $$(dirname $$f) && sby -f $$(basename $$f)) || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)

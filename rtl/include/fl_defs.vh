@@ -1,0 +1,112 @@
+// Flint-DDRC shared definitions: command encodings, DRAM and DFI constants, the timing-set
+// field map and the configuration field map. Included by every unit inside its module body
+// or before its port list. All widths that depend on a configuration are parameters of the
+// units; this file holds only what is the same for every configuration.
+`ifndef FL_DEFS_VH
+`define FL_DEFS_VH
+
+// DDR4 burst: BL8, one line per burst; a DFI 1:4 controller cycle carries 4 DRAM clocks.
+`define FL_BL                8
+`define FL_BL_HALF           4
+`define FL_PHASES            4
+`define FL_PHASE_W           2
+`define FL_DFI_ADDR_W        18
+
+// Row-slot command types (cmd_row_type). The column slot carries RD/WR only.
+`define FL_ROW_TYPE_W        4
+`define FL_ROW_NOP           4'd0
+`define FL_ROW_ACT           4'd1
+`define FL_ROW_PRE           4'd2
+`define FL_ROW_PREA          4'd3
+`define FL_ROW_REF           4'd4
+`define FL_ROW_MRS           4'd5
+`define FL_ROW_ZQCS          4'd6
+`define FL_ROW_ZQCL          4'd7
+`define FL_ROW_SRE           4'd8
+`define FL_ROW_SRX           4'd9
+`define FL_ROW_PDE           4'd10
+`define FL_ROW_PDX           4'd11
+
+// DDR4 address-bus command bits (A16 = RAS_n, A15 = CAS_n, A14 = WE_n, A10 = AP, A12 = BC_n).
+`define FL_A_RAS_N           16
+`define FL_A_CAS_N           15
+`define FL_A_WE_N            14
+`define FL_A_BC_N            12
+`define FL_A_AP              10
+
+// Timing set: FL_TM_NUM fields of FL_TM_FW bits each, packed LSB first, all in DRAM clocks
+// (nCK). cfg_timing[`FL_TM(`FL_T_RCD)] selects one field.
+`define FL_TM_FW             16
+`define FL_TM_NUM            32
+`define FL_TM_W              (`FL_TM_NUM * `FL_TM_FW)
+`define FL_TM(i)             ((i) * `FL_TM_FW) +: `FL_TM_FW
+`define FL_T_RCD             0
+`define FL_T_RP              1
+`define FL_T_RAS             2
+`define FL_T_RC              3
+`define FL_T_CCD_S           4
+`define FL_T_CCD_L           5
+`define FL_T_RRD_S           6
+`define FL_T_RRD_L           7
+`define FL_T_FAW             8
+`define FL_T_WTR_S           9
+`define FL_T_WTR_L           10
+`define FL_T_RTP             11
+`define FL_T_WR              12
+`define FL_T_RTW             13
+`define FL_T_RTRS            14
+`define FL_T_MOD             15
+`define FL_T_MRD             16
+`define FL_T_RFC             17
+`define FL_T_REFI            18
+`define FL_T_XS              19
+`define FL_T_XP              20
+`define FL_T_CKE             21
+`define FL_T_CKESR           22
+`define FL_T_ZQCS            23
+`define FL_T_ZQCL            24
+`define FL_T_CL              25
+`define FL_T_CWL             26
+`define FL_T_PHY_WRLAT       27
+`define FL_T_RDDATA_EN       28
+`define FL_T_PHY_RDLAT       29
+`define FL_T_XPR             30
+`define FL_T_XSDLL           31
+
+// Smallest programmed write latency the write-data path supports: the line is read from the
+// write data buffer at command issue (2 cycles), encoded (1 cycle) and registered (1 cycle).
+`define FL_PHY_WRLAT_MIN     16
+
+// Scheduler modes (cfg_sched_mode).
+`define FL_SCHED_MODE_W      2
+`define FL_SCHED_INORDER     2'd0
+`define FL_SCHED_FRFCFS      2'd1
+`define FL_SCHED_ADAPTIVE    2'd2
+
+// Adaptive history tables (sched_table).
+`define FL_TABLE_W           2
+`define FL_TABLE_READ        2'd0
+`define FL_TABLE_BALANCED    2'd1
+`define FL_TABLE_WRITE       2'd2
+
+// AXI encodings.
+`define FL_AXI_BURST_FIXED   2'b00
+`define FL_AXI_BURST_INCR    2'b01
+`define FL_AXI_BURST_WRAP    2'b10
+`define FL_AXI_RESP_OKAY     2'b00
+`define FL_AXI_RESP_EXOKAY   2'b01
+`define FL_AXI_RESP_SLVERR   2'b10
+`define FL_AXI_RESP_DECERR   2'b11
+
+// Read piece return information carried with every read line (rd_meta), LSB first:
+// offset of the first beat in the line (bytes), AXI size, beats in this piece, last piece of
+// the burst. Widths: offset FL_OFF_W = 6 (covers 64- and 32-byte lines), size 3, beats 7.
+`define FL_OFF_W             6
+`define FL_NBEAT_W           7
+`define FL_META_OFF          0
+`define FL_META_SIZE         6
+`define FL_META_NBEAT        9
+`define FL_META_LAST         16
+`define FL_META_W            17
+
+`endif
