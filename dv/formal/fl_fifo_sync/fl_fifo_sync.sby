@@ -1,0 +1,31 @@
+# Formal proof of fl_fifo_sync. Paths are relative to the repository root: run there with
+#   sby -f dv/formal/fl_fifo_sync/fl_fifo_sync.sby
+# DEPTH 3 covers the compare-wrap pointers of a non-power-of-two depth, DEPTH 4 and 2 the
+# power-of-two cases.
+[tasks]
+prove_d3 prove
+prove_d4 prove
+prove_d2 prove
+cover_d3 cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+prove_d3: read_slang --timescale 1ns/1ps -G WIDTH=4 -G DEPTH=3 --top fl_fifo_sync_formal fl_fifo_sync.v fl_fifo_sync_formal.sv
+prove_d4: read_slang --timescale 1ns/1ps -G WIDTH=4 -G DEPTH=4 --top fl_fifo_sync_formal fl_fifo_sync.v fl_fifo_sync_formal.sv
+prove_d2: read_slang --timescale 1ns/1ps -G WIDTH=4 -G DEPTH=2 --top fl_fifo_sync_formal fl_fifo_sync.v fl_fifo_sync_formal.sv
+cover_d3: read_slang --timescale 1ns/1ps -G WIDTH=4 -G DEPTH=3 --top fl_fifo_sync_formal fl_fifo_sync.v fl_fifo_sync_formal.sv
+prep -top fl_fifo_sync_formal
+memory_map
+opt -fast
+
+[files]
+rtl/common/fl_fifo_sync.v
+dv/formal/fl_fifo_sync/fl_fifo_sync_formal.sv
