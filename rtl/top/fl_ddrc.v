@@ -300,6 +300,7 @@ module fl_ddrc #(
     wire [15:0]                   cfg_q_timeout;
     wire                          cfg_cg_en;
     wire                          cfg_sw_sr_req;
+    wire [3:0]                    cfg_lp_wakeup;
     wire [15:0]                   cfg_ctrlupd_interval;
     wire [511:0]                  cfg_init_seq;
     wire [3:0]                    cfg_init_len;
@@ -694,6 +695,7 @@ module fl_ddrc #(
         .cfg_scrub_interval(cfg_scrub_interval),
         .cfg_map_limit  (cfg_map_limit),
         .cfg_map_rank_pos(cfg_map_rank_pos),
+        .wb_idle        (wb_idle),
         .train_req      (train_req),
         .train_done     (train_done),
         .train_pass     (train_pass),
@@ -1324,13 +1326,10 @@ module fl_ddrc #(
     // ------------------------------------------------------------------ power manager
     fl_power #(
         .NUM_PORTS      (NUM_PORTS),
-        .NUM_RANKS      (NUM_RANKS),
-        .BANK_W         (BANK_W),
-        .NBANK          (NBANK)
+        .NUM_RANKS      (NUM_RANKS)
     ) u_power (
         .clk            (core_clk),
         .rst            (rst),
-        .cfg_timing     (cfg_timing),
         .cfg_pd_en      (cfg_pd_en),
         .cfg_pd_idle    (cfg_pd_idle),
         .cfg_sr_en      (cfg_sr_en),
@@ -1338,6 +1337,7 @@ module fl_ddrc #(
         .cfg_q_timeout  (cfg_q_timeout),
         .cfg_cg_en      (cfg_cg_en),
         .cfg_sw_sr_req  (cfg_sw_sr_req),
+        .cfg_lp_wakeup  (cfg_lp_wakeup),
         .init_done      (init_done),
         .s_qreq_n       (s_qreq_n_sync),
         .s_qaccept_n    (s_qaccept_n),
@@ -1353,6 +1353,8 @@ module fl_ddrc #(
         .port_clk_en    (port_clk_en),
         .unit_clk_en    (unit_clk_en),
         .rank_pend      (rdq_rank_pend | wrq_rank_pend),
+        .ref_req        (ref_req),
+        .zq_req         (zq_req),
         .rdq_empty      (rdq_empty),
         .wrq_empty      (wrq_empty),
         .wb_idle        (wb_idle),
@@ -1360,10 +1362,6 @@ module fl_ddrc #(
         .sched_idle     (sched_idle),
         .dp_idle        (dp_idle),
         .scrub_busy     (scrub_busy),
-        .bank_open      (bank_open),
-        .cmd_row_valid  (cmd_row_valid),
-        .cmd_row_type   (cmd_row_type),
-        .cmd_row_rank   (cmd_row_bank[BANK_W-1]),
         .pwr_req_valid  (pwr_req_valid),
         .pwr_req_type   (pwr_req_type),
         .pwr_req_rank   (pwr_req_rank),
@@ -1393,6 +1391,9 @@ module fl_ddrc #(
         .BANK_W         (BANK_W),
         .DQ_W           (DQ_W),
         .DEVICE_X16     (DEVICE_X16),
+        .RDQ_DEPTH      (RDQ_DEPTH),
+        .WB_LINES       (WB_LINES),
+        .ROB_DEPTH      (ROB_DEPTH),
         .POS_W          (POS_W),
         .PW_W           (PW_W)
     ) u_regs (
@@ -1451,6 +1452,7 @@ module fl_ddrc #(
         .cfg_q_timeout  (cfg_q_timeout),
         .cfg_cg_en      (cfg_cg_en),
         .cfg_sw_sr_req  (cfg_sw_sr_req),
+        .cfg_lp_wakeup  (cfg_lp_wakeup),
         .cfg_ctrlupd_interval(cfg_ctrlupd_interval),
         .cfg_init_seq   (cfg_init_seq),
         .cfg_init_len   (cfg_init_len),

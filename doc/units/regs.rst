@@ -1,0 +1,64 @@
+APB4 register file (fl_regs)
+============================
+
+Overview
+--------
+
+``fl_regs`` holds every register of ``doc/registers.rst`` in the core clock domain. The APB4
+slave sits on the APB clock in ``fl_apb_cdc``, which carries one access at a time into the core
+domain through ``fl_cdc_handshake`` and the answer back through a second one. Because the
+registers are core-domain flops, every configuration output is a plain register: no
+configuration bit crosses a clock domain on its own.
+
+Files: ``rtl/regs/fl_regs.v`` (decode, storage, timing set, interrupts), ``fl_regs_stat.v``
+(performance counters, ECC log), ``fl_apb_cdc.v`` (APB crossing).
+
+Interfaces
+----------
+
+================ ======== =====================================================================
+Group            Domain   Signals
+================ ======== =====================================================================
+APB4 slave       APB      s_apb_psel, penable, pwrite, paddr[11:0], pwdata, pstrb, pprot,
+                          prdata, pready, pslverr
+Configuration    core     cfg_* (one output per field of the register map), cfg_timing (the
+                          active timing set, 32 fields of 16 bits, ``FL_TM(i)``)
+Status, events   core     init_done, train_done/pass, inj_done, ecc_ev_*, wb_poison_ev,
+                          ev_* pulses, ref_pending, sched_table, pwr_state, rank_sr
+Interrupt        core     irq (registered OR of IRQ_RAW & IRQ_EN)
+================ ======== =====================================================================
+
+Handshakes and latency
+----------------------
+
+An APB access launches in its access phase (PSEL and PENABLE high); PREADY stays low until the
+answer returns: two handshake crossings, about 4 APB plus 4 core cycles. In the core domain the
+request is taken only while the answer crossing is idle, decoded in that cycle (writes take
+effect at its end), and answered in the next cycle. Write-1-to-pulse bits (init_start,
+timing_apply, ECC_INJ.arm, PERF_CTRL) produce one-cycle pulses; init_start reaches the
+sequencer one cycle after the write, when the active timing set has already been loaded.
+
+Rules
+-----
+
+- Refused access (PSLVERR, IRQ_RAW.apb_err): unmapped or unaligned address, write to a
+  read-only register, PPROT[1] = 1.
+- MAP0/MAP1 writes are checked on the value after the write (byte strobes applied): each field
+  must lie inside the MAP_W mapped bits and no two fields may overlap; since the widths add up to
+  MAP_W, this makes the mapping a bijection. The XOR field must lie inside the row field. A bad
+  write keeps the old value and sets STATUS.map_err and IRQ_RAW.map_err.
+- Timing set: the shadow set is written by software; the active set drives the controller. It
+  is loaded from the shadow set on init_start and, after timing_apply, at the first cycle in
+  which every rank is in self-refresh. A shadow set with T_PHY_WRLAT below FL_PHY_WRLAT_MIN or a
+  zero tCCD_S, tCCD_L, tRFC or tREFI is refused (IRQ_RAW.timing_err, active set unchanged).
+- Interrupt bits are set by one-cycle events; a write of 1 clears a bit, and an event in the
+  same cycle wins. Clearing ecc_ce, ecc_ue or poison also clears the matching counter.
+- Performance counters count from reset or PERF_CTRL.clear; PERF_CTRL.snapshot copies all of
+  them in one cycle into the read registers.
+
+State
+-----
+
+All registers are reset to the values of ``doc/registers.rst``; reset values that depend on the
+configuration (address map, watermarks, MAP_LIMIT, HW_CFG, x16 timing) are computed from the
+parameters.

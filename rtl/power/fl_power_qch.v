@@ -1,0 +1,106 @@
+// fl_power_qch: one AMBA Q-channel device-side state machine (QREQn in, QACCEPTn, QDENY and
+// QACTIVE out). On QREQn falling the interface is stopped (stop high: no new requests taken),
+// then the machine waits for done (every accepted transaction completed and, for the
+// controller channel, self-refresh entered). Done within cfg_q_timeout cycles: QACCEPTn falls
+// (quiescent). Otherwise, or if deny is high when the request comes (nothing may be
+// quiesced yet), QDENY rises and the interface runs again. QREQn rising leaves either state:
+// from quiescent, QACCEPTn rises once wake_done (the interface is ready again); from denied,
+// QDENY falls. QACTIVE is high while the interface has work or sees a new request.
+// QREQn is synchronized outside. Outputs are registered.
+module fl_power_qch (
+    input  wire        clk,
+    input  wire        rst,
+    input  wire [15:0] cfg_q_timeout,
+    input  wire        qreq_n,       // synchronized QREQn
+    output reg         qaccept_n,
+    output reg         qdeny,
+    output reg         qactive,
+    input  wire        active,       // work outstanding or a new request seen
+    input  wire        deny,         // refuse at once (e.g. initialization not done)
+    input  wire        done,         // the interface is quiescent
+    input  wire        wake_done,    // the interface can take requests again
+    output wire        stop,         // take no new requests
+    output wire        quiesced      // QACCEPTn low (clock may be gated)
+);
+
+    // States.
+    localparam [2:0] Q_RUN     = 3'd0;  // QREQn high, QACCEPTn high
+    localparam [2:0] Q_REQUEST = 3'd1;  // QREQn low: draining, not yet answered
+    localparam [2:0] Q_STOPPED = 3'd2;  // QACCEPTn low
+    localparam [2:0] Q_EXIT    = 3'd3;  // QREQn high again: waking up, QACCEPTn still low
+    localparam [2:0] Q_DENIED  = 3'd4;  // QDENY high until QREQn returns high
+
+    reg [2:0]  state_reg;
+    reg [2:0]  state_next;
+    reg [15:0] timer_reg;
+
+    always @* begin
+        state_next = state_reg;
+        case (state_reg)
+            Q_RUN: begin
+                if (!qreq_n) begin
+                    state_next = deny ? Q_DENIED : Q_REQUEST;
+                end
+            end
+            Q_REQUEST: begin
+                if (done) begin
+                    state_next = Q_STOPPED;
+                end else if (timer_reg == 16'd0) begin
+                    state_next = Q_DENIED;
+                end
+            end
+            Q_STOPPED: begin
+                if (qreq_n) begin
+                    state_next = Q_EXIT;
+                end
+            end
+            Q_EXIT: begin
+                if (wake_done) begin
+                    state_next = Q_RUN;
+                end
+            end
+            Q_DENIED: begin
+                if (qreq_n) begin
+                    state_next = Q_RUN;
+                end
+            end
+            default: state_next = Q_RUN;
+        endcase
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            state_reg <= Q_RUN;
+        end else begin
+            state_reg <= state_next;
+        end
+    end
+
+    // Drain timeout, loaded when the request arrives.
+    always @(posedge clk) begin
+        if (rst) begin
+            timer_reg <= 16'd0;
+        end else if (state_reg == Q_RUN) begin
+            timer_reg <= cfg_q_timeout;
+        end else if (state_reg == Q_REQUEST && timer_reg != 16'd0) begin
+            timer_reg <= timer_reg - 16'd1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            qaccept_n <= 1'b1;
+            qdeny     <= 1'b0;
+            qactive   <= 1'b0;
+        end else begin
+            qaccept_n <= !(state_next == Q_STOPPED || state_next == Q_EXIT);
+            qdeny     <= (state_next == Q_DENIED);
+            qactive   <= active;
+        end
+    end
+
+    assign stop     = (state_reg == Q_REQUEST) || (state_reg == Q_STOPPED)
+                      || (state_reg == Q_EXIT);
+    assign quiesced = (state_reg == Q_STOPPED);
+
+endmodule

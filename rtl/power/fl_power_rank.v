@@ -1,0 +1,145 @@
+// fl_power_rank: low-power state machine of one rank: automatic precharge power-down after
+// cfg_pd_idle idle cycles, self-refresh after cfg_sr_idle idle cycles or on request (software,
+// controller quiesce), exit on demand (work queued for the rank) or when the request drops.
+// Commands (PDE, PDX, SRE, SRX) are requested from the scheduler with req_valid/req_type and
+// complete with req_done (issued on the command bus); the scheduler closes open banks with
+// PREA before PDE and SRE, and fl_bank enforces tCKE, tXP, tCKESR, tXS and tXSDLL.
+// Self-refresh entry and exit are bracketed by the DFI low-power handshake, owned by fl_power:
+// lp_ok says the PHY acknowledged (entry done) or released (exit allowed).
+// Latency: an exit request reaches the scheduler in the cycle after the demand is seen (from
+// power-down) or after lp_ok (from self-refresh).
+`include "fl_defs.vh"
+
+module fl_power_rank (
+    input  wire                       clk,
+    input  wire                       rst,
+    input  wire                       enable,        // init done: manage the rank
+    input  wire                       cfg_pd_en,
+    input  wire [15:0]                cfg_pd_idle,
+    input  wire                       cfg_sr_en,
+    input  wire [23:0]                cfg_sr_idle,
+    input  wire                       sr_force,      // software or quiesce: enter and stay
+    input  wire                       pending,       // work queued for this rank
+    // command request to the scheduler (through fl_power's request mux)
+    output reg                        req_valid,
+    output reg  [`FL_ROW_TYPE_W-1:0]  req_type,
+    input  wire                       req_done,
+    // DFI low-power handshake state from fl_power
+    input  wire                       lp_ok,
+    // state
+    output wire                       in_sr,         // self-refresh entered (SRE issued)
+    output wire                       block,         // no traffic to this rank
+    output wire                       want_exit_sr,  // leaving self-refresh: release LP first
+    output wire [2:0]                 state_code     // 0 active, 1 power-down, 2 self-refresh
+);
+
+    // States.
+    localparam [2:0] R_ACTIVE   = 3'd0;  // normal operation, idle counter running
+    localparam [2:0] R_PD_ENTER = 3'd1;  // PDE requested
+    localparam [2:0] R_PD       = 3'd2;  // in precharge power-down
+    localparam [2:0] R_PD_EXIT  = 3'd3;  // PDX requested
+    localparam [2:0] R_SR_ENTER = 3'd4;  // SRE requested
+    localparam [2:0] R_SR       = 3'd5;  // in self-refresh
+    localparam [2:0] R_SR_EXIT  = 3'd6;  // waiting for the LP release, then SRX requested
+
+    reg  [2:0]  state_reg;
+    reg  [2:0]  state_next;
+    reg  [23:0] idle_reg;
+
+    wire pd_due = cfg_pd_en && (idle_reg >= {8'd0, cfg_pd_idle});
+    wire sr_due = sr_force || (cfg_sr_en && idle_reg >= cfg_sr_idle);
+
+    // Idle counter: cycles without queued work for the rank, saturating.
+    always @(posedge clk) begin
+        if (rst || pending || !enable) begin
+            idle_reg <= 24'd0;
+        end else if (idle_reg != 24'hFF_FFFF) begin
+            idle_reg <= idle_reg + 24'd1;
+        end
+    end
+
+    always @* begin
+        state_next = state_reg;
+        case (state_reg)
+            R_ACTIVE: begin
+                if (enable && !pending && sr_due) begin
+                    state_next = R_SR_ENTER;
+                end else if (enable && !pending && pd_due) begin
+                    state_next = R_PD_ENTER;
+                end
+            end
+            R_PD_ENTER: begin
+                if (req_done) begin
+                    state_next = R_PD;
+                end
+            end
+            R_PD: begin
+                // Leave power-down for work, or on the way to self-refresh.
+                if (pending || sr_due) begin
+                    state_next = R_PD_EXIT;
+                end
+            end
+            R_PD_EXIT: begin
+                if (req_done) begin
+                    state_next = R_ACTIVE;
+                end
+            end
+            R_SR_ENTER: begin
+                if (req_done) begin
+                    state_next = R_SR;
+                end
+            end
+            R_SR: begin
+                if (pending || !sr_due) begin
+                    state_next = R_SR_EXIT;
+                end
+            end
+            R_SR_EXIT: begin
+                if (req_done) begin
+                    state_next = R_ACTIVE;
+                end
+            end
+            default: state_next = R_ACTIVE;
+        endcase
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            state_reg <= R_ACTIVE;
+        end else begin
+            state_reg <= state_next;
+        end
+    end
+
+    // Command requests: SRX only once the PHY has released the low-power state.
+    always @* begin
+        req_valid = 1'b0;
+        req_type  = `FL_ROW_NOP;
+        case (state_reg)
+            R_PD_ENTER: begin
+                req_valid = 1'b1;
+                req_type  = `FL_ROW_PDE;
+            end
+            R_PD_EXIT: begin
+                req_valid = 1'b1;
+                req_type  = `FL_ROW_PDX;
+            end
+            R_SR_ENTER: begin
+                req_valid = 1'b1;
+                req_type  = `FL_ROW_SRE;
+            end
+            R_SR_EXIT: begin
+                req_valid = lp_ok;
+                req_type  = `FL_ROW_SRX;
+            end
+            default: ;
+        endcase
+    end
+
+    wire   in_pd        = (state_reg == R_PD) || (state_reg == R_PD_EXIT);
+    assign in_sr        = (state_reg == R_SR) || (state_reg == R_SR_EXIT);
+    assign block        = (state_reg != R_ACTIVE);
+    assign want_exit_sr = (state_reg == R_SR_EXIT);
+    assign state_code   = in_sr ? 3'd2 : (in_pd ? 3'd1 : 3'd0);
+
+endmodule

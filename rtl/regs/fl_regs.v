@@ -1,0 +1,801 @@
+// fl_regs: APB4 register file (doc/registers.rst). The registers live in the core clock
+// domain behind fl_apb_cdc, so every configuration output is a core-domain register and no
+// per-register crossing exists. One access at a time: a request is decoded and answered in
+// the cycle after it is taken (rdata, slverr); configuration outputs change in that cycle.
+// Refused accesses (unmapped, read-only, non-secure PPROT[1]) answer PSLVERR and set
+// IRQ_RAW.apb_err. An address map write with overlapping or out-of-range fields keeps the old
+// value and sets map_err. The active timing set is loaded from the shadow set on init_start,
+// and on timing_apply once every rank is in self-refresh; an illegal shadow set is refused.
+// irq is the OR of IRQ_RAW & IRQ_EN, registered in the core domain.
+`include "fl_defs.vh"
+
+module fl_regs #(
+    parameter integer NUM_PORTS  = 6,
+    parameter integer NREQ       = 7,
+    parameter integer NUM_RANKS  = 2,
+    parameter integer LADDR_W    = 34,
+    parameter integer MAP_W      = 28,
+    parameter integer RANK_BITS  = 1,
+    parameter integer BG_W       = 2,
+    parameter integer BA_W       = 2,
+    parameter integer ROW_W      = 16,
+    parameter integer COL_W      = 10,
+    parameter integer BANK_W     = 5,
+    parameter integer DQ_W       = 64,
+    parameter integer DEVICE_X16 = 0,
+    parameter integer RDQ_DEPTH  = 32,
+    parameter integer WB_LINES   = 32,
+    parameter integer ROB_DEPTH  = 64,
+    parameter integer POS_W      = 5,
+    parameter integer PW_W       = 4
+) (
+    input  wire                         clk,
+    input  wire                         rst,
+    // APB4 slave (APB clock domain)
+    input  wire                         apb_pclk,
+    input  wire                         apb_rst,
+    input  wire                         s_apb_psel,
+    input  wire                         s_apb_penable,
+    input  wire                         s_apb_pwrite,
+    input  wire [11:0]                  s_apb_paddr,
+    input  wire [31:0]                  s_apb_pwdata,
+    input  wire [3:0]                   s_apb_pstrb,
+    input  wire [2:0]                   s_apb_pprot,
+    output wire [31:0]                  s_apb_prdata,
+    output wire                         s_apb_pready,
+    output wire                         s_apb_pslverr,
+    // interrupt
+    output reg                          irq,
+    // configuration
+    output wire [`FL_TM_W-1:0]          cfg_timing,
+    output wire [LADDR_W-1:0]           cfg_map_limit,
+    output wire [POS_W-1:0]             cfg_map_rank_pos,
+    output wire [POS_W-1:0]             cfg_map_bg_pos,
+    output wire [POS_W-1:0]             cfg_map_ba_pos,
+    output wire [POS_W-1:0]             cfg_map_row_pos,
+    output wire [POS_W-1:0]             cfg_map_col_pos,
+    output wire                         cfg_map_bg_xor_en,
+    output wire [POS_W-1:0]             cfg_map_bg_xor_pos,
+    output wire [NREQ*PW_W-1:0]         cfg_arb_weight,
+    output wire                         cfg_arb_qos_en,
+    output wire [7:0]                   cfg_arb_age_limit,
+    output wire [NUM_PORTS-1:0]         cfg_port_urgent,
+    output wire                         cfg_urgent_qos_en,
+    output wire [3:0]                   cfg_urgent_qos,
+    output wire [`FL_SCHED_MODE_W-1:0]  cfg_sched_mode,
+    output wire [7:0]                   cfg_wr_hi_wm,
+    output wire [7:0]                   cfg_wr_lo_wm,
+    output wire [7:0]                   cfg_sched_age_limit,
+    output wire                         cfg_ap_en,
+    output wire [15:0]                  cfg_hist_period,
+    output wire [7:0]                   cfg_hist_hi_ratio,
+    output wire [7:0]                   cfg_hist_lo_ratio,
+    output wire                         cfg_ref_en,
+    output wire [3:0]                   cfg_ref_postpone_max,
+    output wire                         cfg_zq_en,
+    output wire [15:0]                  cfg_zq_interval,
+    output wire                         cfg_ecc_en,
+    output wire                         cfg_inj_arm,
+    output wire [DQ_W-1:0]              cfg_inj_data_mask,
+    output wire [7:0]                   cfg_inj_ecc_mask,
+    output wire                         cfg_scrub_en,
+    output wire [15:0]                  cfg_scrub_interval,
+    output wire                         cfg_pd_en,
+    output wire [15:0]                  cfg_pd_idle,
+    output wire                         cfg_sr_en,
+    output wire [23:0]                  cfg_sr_idle,
+    output wire [15:0]                  cfg_q_timeout,
+    output wire                         cfg_cg_en,
+    output wire                         cfg_sw_sr_req,
+    output wire [3:0]                   cfg_lp_wakeup,
+    output wire [15:0]                  cfg_ctrlupd_interval,
+    output wire [511:0]                 cfg_init_seq,
+    output wire [3:0]                   cfg_init_len,
+    output wire                         cfg_init_start,
+    output wire                         cfg_train_en,
+    output wire                         cfg_ctrl_en,
+    // status and events
+    input  wire                         init_done,
+    input  wire                         train_done,
+    input  wire [NUM_RANKS-1:0]         train_pass,
+    input  wire                         inj_done,
+    input  wire                         ecc_ev_cerr,
+    input  wire                         ecc_ev_uerr,
+    input  wire [BANK_W-1:0]            ecc_ev_bank,
+    input  wire [ROW_W-1:0]             ecc_ev_row,
+    input  wire [COL_W-1:0]             ecc_ev_col,
+    input  wire [7:0]                   ecc_ev_syndrome,
+    input  wire                         wb_poison_ev,
+    input  wire                         ev_row_hit,
+    input  wire                         ev_row_miss,
+    input  wire                         ev_rd_data,
+    input  wire                         ev_wr_data,
+    input  wire                         ev_refresh,
+    input  wire [NUM_RANKS*4-1:0]       ref_pending,
+    input  wire [`FL_TABLE_W-1:0]       sched_table,
+    input  wire [NUM_RANKS*3-1:0]       pwr_state,
+    input  wire [NUM_RANKS-1:0]         rank_sr
+);
+
+    // ------------------------------------------------------------------ register offsets
+    localparam [11:0] A_ID         = 12'h000;
+    localparam [11:0] A_HW_CFG     = 12'h004;
+    localparam [11:0] A_CTRL       = 12'h008;
+    localparam [11:0] A_STATUS     = 12'h00C;
+    localparam [11:0] A_SCHED      = 12'h010;
+    localparam [11:0] A_HIST       = 12'h014;
+    localparam [11:0] A_ARB        = 12'h018;
+    localparam [11:0] A_ARB_WEIGHT = 12'h01C;
+    localparam [11:0] A_MAP0       = 12'h020;
+    localparam [11:0] A_MAP1       = 12'h024;
+    localparam [11:0] A_MAP_LIMIT  = 12'h028;
+    localparam [11:0] A_REF        = 12'h02C;
+    localparam [11:0] A_PWR0       = 12'h030;
+    localparam [11:0] A_PWR1       = 12'h034;
+    localparam [11:0] A_SCRUB      = 12'h038;
+    localparam [11:0] A_CTRLUPD    = 12'h03C;
+    localparam [11:0] A_INIT_CTRL  = 12'h040;
+    localparam [11:0] A_INIT_SEQ   = 12'h080;  // 16 words
+    localparam [11:0] A_T_SHADOW   = 12'h100;  // 32 words
+    localparam [11:0] A_T_ACTIVE   = 12'h180;  // 32 words
+    localparam [11:0] A_ECC_INJ    = 12'h200;
+    localparam [11:0] A_INJ_LO     = 12'h204;
+    localparam [11:0] A_INJ_HI     = 12'h208;
+    localparam [11:0] A_ECC_CE     = 12'h210;
+    localparam [11:0] A_ECC_UE     = 12'h214;
+    localparam [11:0] A_ECC_ADDR   = 12'h218;
+    localparam [11:0] A_ECC_SYND   = 12'h21C;
+    localparam [11:0] A_POISON     = 12'h220;
+    localparam [11:0] A_IRQ_RAW    = 12'h240;
+    localparam [11:0] A_IRQ_EN     = 12'h244;
+    localparam [11:0] A_IRQ_STATUS = 12'h248;
+    localparam [11:0] A_PERF_CTRL  = 12'h280;
+    localparam [11:0] A_PERF_BASE  = 12'h284;  // 6 words
+    localparam [11:0] A_REF_STATUS = 12'h2C0;
+
+    // CTRL bits.
+    localparam integer C_CTRL_EN   = 0;
+    localparam integer C_INIT      = 1;
+    localparam integer C_TRAIN     = 2;
+    localparam integer C_ECC       = 3;
+    localparam integer C_REF       = 4;
+    localparam integer C_ZQ        = 5;
+    localparam integer C_AP        = 6;
+    localparam integer C_CG        = 7;
+    localparam integer C_PD        = 8;
+    localparam integer C_SR        = 9;
+    localparam integer C_SW_SR     = 10;
+    localparam integer C_SCRUB     = 11;
+    localparam integer C_APPLY     = 12;
+    localparam [31:0]  CTRL_RESET  = 32'h0000_0079;
+    localparam [31:0]  CTRL_MASK   = 32'h0000_0FFD;  // RW bits (init_start, apply pulse)
+
+    // IRQ bits.
+    localparam integer I_CE        = 0;
+    localparam integer I_UE        = 1;
+    localparam integer I_POISON    = 2;
+    localparam integer I_INIT      = 3;
+    localparam integer I_TRAIN     = 4;
+    localparam integer I_MAP       = 5;
+    localparam integer I_APPLIED   = 6;
+    localparam integer I_TERR      = 7;
+    localparam integer I_APB       = 8;
+    localparam integer IRQ_W       = 9;
+
+    // Reset values that depend on the configuration.
+    localparam integer COLF_W      = COL_W - 3;
+    localparam integer POS_COL_I   = BG_W;
+    localparam integer POS_BA_I    = BG_W + COLF_W;
+    localparam integer POS_RANK_I  = BG_W + COLF_W + BA_W;
+    localparam integer POS_ROW_I   = BG_W + COLF_W + BA_W + RANK_BITS;
+    localparam [4:0]   POS_BG      = 5'd0;
+    localparam [4:0]   POS_COL     = POS_COL_I[4:0];
+    localparam [4:0]   POS_BA      = POS_BA_I[4:0];
+    localparam [4:0]   POS_RANK    = POS_RANK_I[4:0];
+    localparam [4:0]   POS_ROW     = POS_ROW_I[4:0];
+    localparam [31:0]  MAP0_RESET  = {3'd0, POS_ROW, 3'd0, POS_BA, 3'd0, POS_BG, 3'd0, POS_RANK};
+    localparam [31:0]  MAP1_RESET  = {11'd0, 5'd0, 7'd0, 1'b1, 3'd0, POS_COL};
+    localparam integer WM_HI_I     = (WB_LINES * 3) / 4;
+    localparam integer WM_LO_I     = WB_LINES / 4;
+    localparam [7:0]   WM_HI       = WM_HI_I[7:0];
+    localparam [7:0]   WM_LO       = WM_LO_I[7:0];
+    localparam [31:0]  SCHED_RESET = {WM_LO, WM_HI, 8'h80, 6'd0, `FL_SCHED_FRFCFS};
+    localparam [31:0]  HIST_RESET  = 32'h0D13_0100;
+    localparam [31:0]  ARB_RESET   = 32'h0000_20F1;
+    localparam [31:0]  REF_RESET   = 32'h0080_0008;
+    localparam [31:0]  PWR0_RESET  = 32'h1000_0040;
+    localparam [31:0]  PWR1_RESET  = 32'h0001_0000;
+    localparam [31:0]  SCRUB_RESET = 32'h0000_1000;
+    localparam [31:0]  LIMIT_RESET = 32'd1 << MAP_W;
+    localparam integer HW_ROB_I    = ROB_DEPTH - 1;
+    localparam [7:0]   HW_ROB      = HW_ROB_I[7:0];
+    localparam [7:0]   HW_WB       = WB_LINES[7:0];
+    localparam [7:0]   HW_RDQ      = RDQ_DEPTH[7:0];
+    localparam [0:0]   HW_X16      = (DEVICE_X16 != 0);
+    localparam [0:0]   HW_DQ32     = (DQ_W == 32);
+    localparam [0:0]   HW_RANKS    = (NUM_RANKS > 1);
+    localparam [2:0]   HW_PORTS    = NUM_PORTS[2:0];
+    localparam [31:0]  HW_CFG      = {HW_ROB, HW_WB, HW_RDQ, 1'b0, HW_X16, HW_DQ32, HW_RANKS,
+                                      1'b0, HW_PORTS};
+
+    // DDR4-3200 timing set, 8 Gb x8 (x16 where DEVICE_X16): see doc/registers.rst.
+    function [`FL_TM_FW-1:0] timing_reset;
+        input integer idx;
+        begin
+            case (idx)
+                `FL_T_RCD:        timing_reset = 16'd22;
+                `FL_T_RP:         timing_reset = 16'd22;
+                `FL_T_RAS:        timing_reset = 16'd52;
+                `FL_T_RC:         timing_reset = 16'd74;
+                `FL_T_CCD_S:      timing_reset = 16'd4;
+                `FL_T_CCD_L:      timing_reset = 16'd8;
+                `FL_T_RRD_S:      timing_reset = (DEVICE_X16 != 0) ? 16'd9 : 16'd4;
+                `FL_T_RRD_L:      timing_reset = (DEVICE_X16 != 0) ? 16'd11 : 16'd8;
+                `FL_T_FAW:        timing_reset = (DEVICE_X16 != 0) ? 16'd48 : 16'd34;
+                `FL_T_WTR_S:      timing_reset = 16'd4;
+                `FL_T_WTR_L:      timing_reset = 16'd12;
+                `FL_T_RTP:        timing_reset = 16'd12;
+                `FL_T_WR:         timing_reset = 16'd24;
+                `FL_T_RTW:        timing_reset = 16'd12;
+                `FL_T_RTRS:       timing_reset = 16'd2;
+                `FL_T_MOD:        timing_reset = 16'd24;
+                `FL_T_MRD:        timing_reset = 16'd8;
+                `FL_T_RFC:        timing_reset = 16'd560;
+                `FL_T_REFI:       timing_reset = 16'd12480;
+                `FL_T_XS:         timing_reset = 16'd576;
+                `FL_T_XP:         timing_reset = 16'd10;
+                `FL_T_CKE:        timing_reset = 16'd8;
+                `FL_T_CKESR:      timing_reset = 16'd9;
+                `FL_T_ZQCS:       timing_reset = 16'd128;
+                `FL_T_ZQCL:       timing_reset = 16'd512;
+                `FL_T_CL:         timing_reset = 16'd22;
+                `FL_T_CWL:        timing_reset = 16'd16;
+                `FL_T_PHY_WRLAT:  timing_reset = 16'd16;
+                `FL_T_RDDATA_EN:  timing_reset = 16'd18;
+                `FL_T_PHY_RDLAT:  timing_reset = 16'd8;
+                `FL_T_XPR:        timing_reset = 16'd576;
+                `FL_T_XSDLL:      timing_reset = 16'd1024;
+                default:          timing_reset = 16'd0;
+            endcase
+        end
+    endfunction
+
+    // DDR4 power-up sequence: WAIT 200 us (reset low), RESET_HIGH + 500 us, CKE_HIGH (all
+    // ranks), MR3, MR6 (tCCD_L 8), MR5 (data mask on), MR4, MR2 (CWL 16), MR1 (DLL on),
+    // MR0 (CL 22, WR 24, DLL reset), ZQCL. Entry: {op, arg, value}.
+    function [31:0] init_reset;
+        input integer idx;
+        begin
+            case (idx)
+                0:       init_reset = {4'hE, 4'h0, 24'd320000};
+                1:       init_reset = {4'h1, 4'h0, 24'd800000};
+                2:       init_reset = {4'h2, 4'h3, 24'd0};
+                3:       init_reset = {4'h5, 4'd3, 24'h000000};
+                4:       init_reset = {4'h5, 4'd6, 24'h001000};
+                5:       init_reset = {4'h5, 4'd5, 24'h000400};
+                6:       init_reset = {4'h5, 4'd4, 24'h000000};
+                7:       init_reset = {4'h5, 4'd2, 24'h000028};
+                8:       init_reset = {4'h5, 4'd1, 24'h000001};
+                9:       init_reset = {4'h5, 4'd0, 24'h000D50};
+                10:      init_reset = {4'h7, 4'h0, 24'd0};
+                default: init_reset = 32'd0;
+            endcase
+        end
+    endfunction
+
+    // ------------------------------------------------------------------ APB crossing
+    wire        reg_valid;
+    wire        reg_ready;
+    wire        reg_write;
+    wire [11:0] reg_addr;
+    wire [31:0] reg_wdata;
+    wire [3:0]  reg_strb;
+    // Only PPROT[1] (non-secure) decides an access; privilege and instruction are not used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [2:0]  reg_prot;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire        reg_rsp_ready;
+    reg         rsp_valid_reg;
+    reg  [31:0] rsp_rdata_reg;
+    reg         rsp_slverr_reg;
+
+    fl_apb_cdc u_apb_cdc (
+        .apb_pclk       (apb_pclk),
+        .apb_rst        (apb_rst),
+        .s_apb_psel     (s_apb_psel),
+        .s_apb_penable  (s_apb_penable),
+        .s_apb_pwrite   (s_apb_pwrite),
+        .s_apb_paddr    (s_apb_paddr),
+        .s_apb_pwdata   (s_apb_pwdata),
+        .s_apb_pstrb    (s_apb_pstrb),
+        .s_apb_pprot    (s_apb_pprot),
+        .s_apb_prdata   (s_apb_prdata),
+        .s_apb_pready   (s_apb_pready),
+        .s_apb_pslverr  (s_apb_pslverr),
+        .clk            (clk),
+        .rst            (rst),
+        .reg_valid      (reg_valid),
+        .reg_ready      (reg_ready),
+        .reg_write      (reg_write),
+        .reg_addr       (reg_addr),
+        .reg_wdata      (reg_wdata),
+        .reg_strb       (reg_strb),
+        .reg_prot       (reg_prot),
+        .reg_rsp_ready  (reg_rsp_ready),
+        .reg_rsp_valid  (rsp_valid_reg),
+        .reg_rsp_rdata  (rsp_rdata_reg),
+        .reg_rsp_slverr (rsp_slverr_reg)
+    );
+
+    // A request is taken only while the answer crossing is idle and no answer is pending.
+    assign reg_ready = reg_rsp_ready && !rsp_valid_reg;
+    wire acc   = reg_valid && reg_ready;
+    wire wr    = acc && reg_write;
+    wire [31:0] wmask = {{8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}};
+
+    // ------------------------------------------------------------------ storage
+    reg  [31:0] ctrl_reg;
+    reg  [31:0] sched_reg;
+    reg  [31:0] hist_reg;
+    reg  [31:0] arb_reg;
+    reg  [31:0] arb_weight_reg;
+    reg  [31:0] map0_reg;
+    reg  [31:0] map1_reg;
+    reg  [31:0] map_limit_reg;
+    reg  [31:0] ref_reg;
+    reg  [31:0] pwr0_reg;
+    reg  [31:0] pwr1_reg;
+    reg  [31:0] scrub_reg;
+    reg  [31:0] ctrlupd_reg;
+    reg  [31:0] init_ctrl_reg;
+    reg  [31:0] init_seq_reg [0:15];
+    reg  [15:0] shadow_reg [0:31];
+    reg  [15:0] active_reg [0:31];
+    reg  [31:0] inj_reg;
+    reg  [31:0] inj_lo_reg;
+    reg  [31:0] inj_hi_reg;
+    reg  [IRQ_W-1:0] irq_raw_reg;
+    reg  [IRQ_W-1:0] irq_en_reg;
+    reg         init_pulse_reg;
+    reg         inj_pulse_reg;
+    reg         apply_pend_reg;
+    reg         map_err_reg;
+    reg         init_done_q_reg;
+    reg         train_done_q_reg;
+    reg         inj_done_reg;
+
+    // ------------------------------------------------------------------ address decode
+    wire        in_seq    = reg_addr[11:6] == A_INIT_SEQ[11:6];
+    wire        in_shadow = reg_addr[11:7] == A_T_SHADOW[11:7];
+    wire        in_active = reg_addr[11:7] == A_T_ACTIVE[11:7];
+    wire        in_perf   = reg_addr >= A_PERF_BASE && reg_addr < A_PERF_BASE + 12'd24;
+    wire [3:0]  seq_idx   = reg_addr[5:2];
+    wire [4:0]  tm_idx    = reg_addr[6:2];
+    wire [2:0]  perf_idx  = reg_addr[4:2] - 3'd1;
+
+    reg         dec_rw;      // a read-write register
+    reg         dec_ro;      // a read-only register
+    always @* begin
+        dec_rw = 1'b0;
+        dec_ro = 1'b0;
+        case (reg_addr)
+            A_ID, A_HW_CFG, A_STATUS, A_ECC_CE, A_ECC_UE, A_ECC_ADDR, A_ECC_SYND, A_POISON,
+            A_IRQ_STATUS, A_REF_STATUS: dec_ro = 1'b1;
+            A_CTRL, A_SCHED, A_HIST, A_ARB, A_ARB_WEIGHT, A_MAP0, A_MAP1, A_MAP_LIMIT, A_REF,
+            A_PWR0, A_PWR1, A_SCRUB, A_CTRLUPD, A_INIT_CTRL, A_ECC_INJ, A_INJ_LO, A_INJ_HI,
+            A_IRQ_RAW, A_IRQ_EN, A_PERF_CTRL: dec_rw = 1'b1;
+            default: begin
+                dec_rw = in_seq || in_shadow;
+                dec_ro = in_active || in_perf;
+            end
+        endcase
+        if (reg_addr[1:0] != 2'b00) begin
+            dec_rw = 1'b0;
+            dec_ro = 1'b0;
+        end
+    end
+
+    wire refuse = (reg_prot[1]) || !(dec_rw || dec_ro) || (reg_write && dec_ro);
+    wire wr_ok  = wr && !refuse;
+
+    // ------------------------------------------------------------------ address map check
+    // Candidate MAP0/MAP1 after this write; every field must fit in MAP_W bits and no two may
+    // overlap. Widths sum to MAP_W, so disjoint and inside means a bijection.
+    wire [31:0] map0_cand = (map0_reg & ~wmask) | (reg_wdata & wmask);
+    wire [31:0] map1_cand = (map1_reg & ~wmask) | (reg_wdata & wmask);
+    // Reserved bits of MAP0/MAP1 are stored but take no part in the check.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [31:0] map0_new  = (reg_addr == A_MAP0) ? map0_cand : map0_reg;
+    wire [31:0] map1_new  = (reg_addr == A_MAP1) ? map1_cand : map1_reg;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    function [63:0] field_mask;
+        input [4:0] pos;
+        input integer width;
+        begin
+            field_mask = ((64'd1 << width) - 64'd1) << pos;
+        end
+    endfunction
+
+    wire [63:0] m_rank = (RANK_BITS > 0) ? field_mask(map0_new[4:0], RANK_BITS) : 64'd0;
+    wire [63:0] m_bg   = field_mask(map0_new[12:8], BG_W);
+    wire [63:0] m_ba   = field_mask(map0_new[20:16], BA_W);
+    wire [63:0] m_row  = field_mask(map0_new[28:24], ROW_W);
+    wire [63:0] m_col  = field_mask(map1_new[4:0], COLF_W);
+    wire [63:0] m_all  = m_rank | m_bg | m_ba | m_row | m_col;
+    wire        map_overlap = |(m_rank & (m_bg | m_ba | m_row | m_col))
+                              || |(m_bg & (m_ba | m_row | m_col))
+                              || |(m_ba & (m_row | m_col))
+                              || |(m_row & m_col);
+    wire        map_outside = |(m_all >> MAP_W);
+    localparam integer XOR_MAX_I = ROW_W - BG_W;
+    localparam [5:0]   XOR_MAX   = XOR_MAX_I[5:0];
+    wire        xor_outside = {1'b0, map1_new[20:16]} > XOR_MAX;
+    wire        map_bad     = map_overlap || map_outside || (map1_new[8] && xor_outside);
+    wire        map_wr      = wr_ok && (reg_addr == A_MAP0 || reg_addr == A_MAP1);
+
+    // ------------------------------------------------------------------ timing set apply
+    wire        all_sr     = &rank_sr;
+    wire        apply_req  = wr_ok && reg_addr == A_CTRL && reg_wdata[C_APPLY] && reg_strb[1];
+    wire        init_req   = wr_ok && reg_addr == A_CTRL && reg_wdata[C_INIT] && reg_strb[0];
+    wire        shadow_bad = shadow_reg[`FL_T_PHY_WRLAT] < `FL_PHY_WRLAT_MIN
+                             || shadow_reg[`FL_T_CCD_S] == 16'd0
+                             || shadow_reg[`FL_T_CCD_L] == 16'd0
+                             || shadow_reg[`FL_T_RFC] == 16'd0
+                             || shadow_reg[`FL_T_REFI] == 16'd0;
+    wire        do_apply   = (init_req || (apply_pend_reg && all_sr));
+    wire        apply_ok   = do_apply && !shadow_bad;
+    wire        apply_err  = do_apply && shadow_bad;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            apply_pend_reg <= 1'b0;
+        end else if (apply_req) begin
+            apply_pend_reg <= 1'b1;
+        end else if (apply_pend_reg && all_sr) begin
+            apply_pend_reg <= 1'b0;
+        end
+    end
+
+    genvar gt;
+    generate
+        for (gt = 0; gt < `FL_TM_NUM; gt = gt + 1) begin : g_timing
+            always @(posedge clk) begin
+                if (rst) begin
+                    shadow_reg[gt] <= timing_reset(gt);
+                end else if (wr_ok && in_shadow && tm_idx == gt) begin
+                    shadow_reg[gt] <= (shadow_reg[gt] & ~wmask[15:0]) | (reg_wdata[15:0]
+                                      & wmask[15:0]);
+                end
+            end
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    active_reg[gt] <= timing_reset(gt);
+                end else if (apply_ok) begin
+                    active_reg[gt] <= shadow_reg[gt];
+                end
+            end
+
+            assign cfg_timing[`FL_TM(gt)] = active_reg[gt];
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------ RW registers
+    always @(posedge clk) begin
+        if (rst) begin
+            ctrl_reg       <= CTRL_RESET;
+            sched_reg      <= SCHED_RESET;
+            hist_reg       <= HIST_RESET;
+            arb_reg        <= ARB_RESET;
+            arb_weight_reg <= 32'h1111_1111;
+            map0_reg       <= MAP0_RESET;
+            map1_reg       <= MAP1_RESET;
+            map_limit_reg  <= LIMIT_RESET;
+            ref_reg        <= REF_RESET;
+            pwr0_reg       <= PWR0_RESET;
+            pwr1_reg       <= PWR1_RESET;
+            scrub_reg      <= SCRUB_RESET;
+            ctrlupd_reg    <= 32'd0;
+            init_ctrl_reg  <= 32'd11;
+            inj_reg        <= 32'd0;
+            inj_lo_reg     <= 32'd0;
+            inj_hi_reg     <= 32'd0;
+            irq_en_reg     <= {IRQ_W{1'b0}};
+        end else if (wr_ok) begin
+            case (reg_addr)
+                A_CTRL:       ctrl_reg       <= (ctrl_reg & ~(wmask & CTRL_MASK))
+                                                | (reg_wdata & wmask & CTRL_MASK);
+                A_SCHED:      sched_reg      <= (sched_reg & ~wmask) | (reg_wdata & wmask);
+                A_HIST:       hist_reg       <= (hist_reg & ~wmask) | (reg_wdata & wmask);
+                A_ARB:        arb_reg        <= (arb_reg & ~wmask) | (reg_wdata & wmask);
+                A_ARB_WEIGHT: arb_weight_reg <= (arb_weight_reg & ~wmask) | (reg_wdata & wmask);
+                A_MAP0:       map0_reg       <= map_bad ? map0_reg : map0_cand;
+                A_MAP1:       map1_reg       <= map_bad ? map1_reg : map1_cand;
+                A_MAP_LIMIT:  map_limit_reg  <= (map_limit_reg & ~wmask) | (reg_wdata & wmask);
+                A_REF:        ref_reg        <= (ref_reg & ~wmask) | (reg_wdata & wmask);
+                A_PWR0:       pwr0_reg       <= (pwr0_reg & ~wmask) | (reg_wdata & wmask);
+                A_PWR1:       pwr1_reg       <= (pwr1_reg & ~wmask) | (reg_wdata & wmask);
+                A_SCRUB:      scrub_reg      <= (scrub_reg & ~wmask) | (reg_wdata & wmask);
+                A_CTRLUPD:    ctrlupd_reg    <= (ctrlupd_reg & ~wmask) | (reg_wdata & wmask);
+                A_INIT_CTRL:  init_ctrl_reg  <= (init_ctrl_reg & ~wmask) | (reg_wdata & wmask);
+                A_ECC_INJ:    inj_reg        <= (inj_reg & ~wmask) | (reg_wdata & wmask);
+                A_INJ_LO:     inj_lo_reg     <= (inj_lo_reg & ~wmask) | (reg_wdata & wmask);
+                A_INJ_HI:     inj_hi_reg     <= (inj_hi_reg & ~wmask) | (reg_wdata & wmask);
+                A_IRQ_EN:     irq_en_reg     <= (irq_en_reg & ~wmask[IRQ_W-1:0])
+                                                | (reg_wdata[IRQ_W-1:0] & wmask[IRQ_W-1:0]);
+                default:      ;
+            endcase
+        end
+    end
+
+    genvar gs;
+    generate
+        for (gs = 0; gs < 16; gs = gs + 1) begin : g_seq
+            always @(posedge clk) begin
+                if (rst) begin
+                    init_seq_reg[gs] <= init_reset(gs);
+                end else if (wr_ok && in_seq && seq_idx == gs) begin
+                    init_seq_reg[gs] <= (init_seq_reg[gs] & ~wmask) | (reg_wdata & wmask);
+                end
+            end
+            assign cfg_init_seq[gs*32 +: 32] = init_seq_reg[gs];
+        end
+    endgenerate
+
+    // Pulses: init_start one cycle after the write (the timing set is applied in the write
+    // cycle, so the sequencer starts on the new set); ECC injection arm.
+    wire inj_arm_req = wr_ok && reg_addr == A_ECC_INJ && reg_wdata[0] && reg_strb[0];
+    always @(posedge clk) begin
+        if (rst) begin
+            init_pulse_reg <= 1'b0;
+            inj_pulse_reg  <= 1'b0;
+            inj_done_reg   <= 1'b0;
+        end else begin
+            init_pulse_reg <= init_req;
+            inj_pulse_reg  <= inj_arm_req;
+            if (inj_arm_req) begin
+                inj_done_reg <= 1'b0;
+            end else if (inj_done) begin
+                inj_done_reg <= 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            map_err_reg <= 1'b0;
+        end else if (map_wr) begin
+            map_err_reg <= map_bad;
+        end
+    end
+
+    // ------------------------------------------------------------------ statistics
+    wire [32*6-1:0] perf_snap;
+    wire [31:0]     ecc_ce_cnt;
+    wire [31:0]     ecc_ue_cnt;
+    wire [31:0]     ecc_addr;
+    wire [8:0]      ecc_synd;
+    wire [31:0]     poison_cnt;
+    wire            irq_w1c = wr_ok && reg_addr == A_IRQ_RAW;
+
+    fl_regs_stat #(
+        .BANK_W         (BANK_W),
+        .ROW_W          (ROW_W),
+        .COL_W          (COL_W)
+    ) u_stat (
+        .clk            (clk),
+        .rst            (rst),
+        .perf_snapshot  (wr_ok && reg_addr == A_PERF_CTRL && reg_wdata[0] && reg_strb[0]),
+        .perf_clear     (wr_ok && reg_addr == A_PERF_CTRL && reg_wdata[1] && reg_strb[0]),
+        .ce_clear       (irq_w1c && reg_wdata[I_CE] && reg_strb[0]),
+        .ue_clear       (irq_w1c && reg_wdata[I_UE] && reg_strb[0]),
+        .poison_clear   (irq_w1c && reg_wdata[I_POISON] && reg_strb[0]),
+        .ev_rd_data     (ev_rd_data),
+        .ev_wr_data     (ev_wr_data),
+        .ev_row_hit     (ev_row_hit),
+        .ev_row_miss    (ev_row_miss),
+        .ev_refresh     (ev_refresh),
+        .ecc_ev_cerr    (ecc_ev_cerr),
+        .ecc_ev_uerr    (ecc_ev_uerr),
+        .ecc_ev_bank    (ecc_ev_bank),
+        .ecc_ev_row     (ecc_ev_row),
+        .ecc_ev_col     (ecc_ev_col),
+        .ecc_ev_syndrome(ecc_ev_syndrome),
+        .wb_poison_ev   (wb_poison_ev),
+        .perf_snap      (perf_snap),
+        .ecc_ce_cnt_reg (ecc_ce_cnt),
+        .ecc_ue_cnt_reg (ecc_ue_cnt),
+        .ecc_addr_reg   (ecc_addr),
+        .ecc_synd_reg   (ecc_synd),
+        .poison_cnt_reg (poison_cnt)
+    );
+
+    // ------------------------------------------------------------------ interrupts
+    always @(posedge clk) begin
+        if (rst) begin
+            init_done_q_reg  <= 1'b0;
+            train_done_q_reg <= 1'b0;
+        end else begin
+            init_done_q_reg  <= init_done;
+            train_done_q_reg <= train_done;
+        end
+    end
+
+    wire [IRQ_W-1:0] irq_set;
+    assign irq_set[I_CE]      = ecc_ev_cerr;
+    assign irq_set[I_UE]      = ecc_ev_uerr;
+    assign irq_set[I_POISON]  = wb_poison_ev;
+    assign irq_set[I_INIT]    = init_done && !init_done_q_reg;
+    assign irq_set[I_TRAIN]   = train_done && !train_done_q_reg && (train_pass != {NUM_RANKS{1'b1}});
+    assign irq_set[I_MAP]     = map_wr && map_bad;
+    assign irq_set[I_APPLIED] = apply_ok && !init_req;
+    assign irq_set[I_TERR]    = apply_err;
+    assign irq_set[I_APB]     = acc && refuse;
+
+    wire [IRQ_W-1:0] irq_clr = irq_w1c ? (reg_wdata[IRQ_W-1:0] & wmask[IRQ_W-1:0])
+                                       : {IRQ_W{1'b0}};
+
+    // A new event wins over a same-cycle clear of its bit.
+    always @(posedge clk) begin
+        if (rst) begin
+            irq_raw_reg <= {IRQ_W{1'b0}};
+            irq         <= 1'b0;
+        end else begin
+            irq_raw_reg <= (irq_raw_reg & ~irq_clr) | irq_set;
+            irq         <= |(irq_raw_reg & irq_en_reg);
+        end
+    end
+
+    // ------------------------------------------------------------------ read mux and answer
+    reg  [31:0] rdata;
+    wire [1:0]  train_pass2;
+    generate
+        if (NUM_RANKS > 1) begin : g_tp_two
+            assign train_pass2 = train_pass[1:0];
+        end else begin : g_tp_one
+            assign train_pass2 = {1'b0, train_pass[0]};
+        end
+    endgenerate
+    wire [31:0] status = {15'd0, map_err_reg,
+                          (NUM_RANKS > 1) ? {1'b0, pwr_state[NUM_RANKS*3-1 -: 3]} : 4'd0,
+                          1'b0, pwr_state[2:0],
+                          1'b0, apply_pend_reg, sched_table,
+                          train_pass2, train_done, init_done};
+    wire [31:0] ref_status = {{(32 - NUM_RANKS * 4){1'b0}}, ref_pending};
+
+    always @* begin
+        case (reg_addr)
+            A_ID:         rdata = 32'h464C_4452;
+            A_HW_CFG:     rdata = HW_CFG;
+            A_CTRL:       rdata = ctrl_reg;
+            A_STATUS:     rdata = status;
+            A_SCHED:      rdata = sched_reg;
+            A_HIST:       rdata = hist_reg;
+            A_ARB:        rdata = arb_reg;
+            A_ARB_WEIGHT: rdata = arb_weight_reg;
+            A_MAP0:       rdata = map0_reg;
+            A_MAP1:       rdata = map1_reg;
+            A_MAP_LIMIT:  rdata = map_limit_reg;
+            A_REF:        rdata = ref_reg;
+            A_PWR0:       rdata = pwr0_reg;
+            A_PWR1:       rdata = pwr1_reg;
+            A_SCRUB:      rdata = scrub_reg;
+            A_CTRLUPD:    rdata = ctrlupd_reg;
+            A_INIT_CTRL:  rdata = init_ctrl_reg;
+            A_ECC_INJ:    rdata = {15'd0, inj_done_reg, inj_reg[15:8], 8'd0};
+            A_INJ_LO:     rdata = inj_lo_reg;
+            A_INJ_HI:     rdata = inj_hi_reg;
+            A_ECC_CE:     rdata = ecc_ce_cnt;
+            A_ECC_UE:     rdata = ecc_ue_cnt;
+            A_ECC_ADDR:   rdata = ecc_addr;
+            A_ECC_SYND:   rdata = {23'd0, ecc_synd};
+            A_POISON:     rdata = poison_cnt;
+            A_IRQ_RAW:    rdata = {{(32 - IRQ_W){1'b0}}, irq_raw_reg};
+            A_IRQ_EN:     rdata = {{(32 - IRQ_W){1'b0}}, irq_en_reg};
+            A_IRQ_STATUS: rdata = {{(32 - IRQ_W){1'b0}}, irq_raw_reg & irq_en_reg};
+            A_PERF_CTRL:  rdata = 32'd0;
+            A_REF_STATUS: rdata = ref_status;
+            default: begin
+                if (in_seq) begin
+                    rdata = init_seq_reg[seq_idx];
+                end else if (in_shadow) begin
+                    rdata = {16'd0, shadow_reg[tm_idx]};
+                end else if (in_active) begin
+                    rdata = {16'd0, active_reg[tm_idx]};
+                end else if (in_perf) begin
+                    rdata = perf_snap[{perf_idx, 5'd0} +: 32];
+                end else begin
+                    rdata = 32'd0;
+                end
+            end
+        endcase
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            rsp_valid_reg <= 1'b0;
+        end else begin
+            rsp_valid_reg <= acc;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (acc) begin
+            rsp_rdata_reg  <= (refuse || reg_write) ? 32'd0 : rdata;
+            rsp_slverr_reg <= refuse;
+        end
+    end
+
+    // ------------------------------------------------------------------ configuration outputs
+    // ECC_INJ_LO/HI hold 64 mask bits; a 32-bit channel uses the low DQ_W of them.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [63:0] inj_mask64 = {inj_hi_reg, inj_lo_reg};
+    /* verilator lint_on UNUSEDSIGNAL */
+    // MAP_LIMIT is 32 bits; the limit output is LADDR_W bits (wider or narrower).
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [63:0] limit64    = {32'd0, map_limit_reg};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign cfg_ctrl_en          = ctrl_reg[C_CTRL_EN];
+    assign cfg_init_start       = init_pulse_reg;
+    assign cfg_train_en         = ctrl_reg[C_TRAIN];
+    assign cfg_ecc_en           = ctrl_reg[C_ECC];
+    assign cfg_ref_en           = ctrl_reg[C_REF];
+    assign cfg_zq_en            = ctrl_reg[C_ZQ];
+    assign cfg_ap_en            = ctrl_reg[C_AP];
+    assign cfg_cg_en            = ctrl_reg[C_CG];
+    assign cfg_pd_en            = ctrl_reg[C_PD];
+    assign cfg_sr_en            = ctrl_reg[C_SR];
+    assign cfg_sw_sr_req        = ctrl_reg[C_SW_SR];
+    assign cfg_scrub_en         = ctrl_reg[C_SCRUB];
+    assign cfg_sched_mode       = sched_reg[1:0];
+    assign cfg_sched_age_limit  = sched_reg[15:8];
+    assign cfg_wr_hi_wm         = sched_reg[23:16];
+    assign cfg_wr_lo_wm         = sched_reg[31:24];
+    assign cfg_hist_period      = hist_reg[15:0];
+    assign cfg_hist_hi_ratio    = hist_reg[23:16];
+    assign cfg_hist_lo_ratio    = hist_reg[31:24];
+    assign cfg_arb_qos_en       = arb_reg[0];
+    assign cfg_urgent_qos_en    = arb_reg[1];
+    assign cfg_urgent_qos       = arb_reg[7:4];
+    assign cfg_arb_age_limit    = arb_reg[15:8];
+    assign cfg_port_urgent      = arb_reg[16 +: NUM_PORTS];
+    assign cfg_arb_weight       = arb_weight_reg[NREQ*PW_W-1:0];
+    assign cfg_map_rank_pos     = map0_reg[4:0];
+    assign cfg_map_bg_pos       = map0_reg[12:8];
+    assign cfg_map_ba_pos       = map0_reg[20:16];
+    assign cfg_map_row_pos      = map0_reg[28:24];
+    assign cfg_map_col_pos      = map1_reg[4:0];
+    assign cfg_map_bg_xor_en    = map1_reg[8];
+    assign cfg_map_bg_xor_pos   = map1_reg[20:16];
+    assign cfg_map_limit        = limit64[LADDR_W-1:0];
+    assign cfg_ref_postpone_max = (ref_reg[3:0] > 4'd8) ? 4'd8 : ref_reg[3:0];
+    assign cfg_zq_interval      = ref_reg[31:16];
+    assign cfg_pd_idle          = pwr0_reg[15:0];
+    assign cfg_q_timeout        = pwr0_reg[31:16];
+    assign cfg_sr_idle          = pwr1_reg[23:0];
+    assign cfg_lp_wakeup        = pwr1_reg[27:24];
+    assign cfg_scrub_interval   = scrub_reg[15:0];
+    assign cfg_ctrlupd_interval = ctrlupd_reg[15:0];
+    assign cfg_init_len         = init_ctrl_reg[3:0];
+    assign cfg_inj_arm          = inj_pulse_reg;
+    assign cfg_inj_ecc_mask     = inj_reg[15:8];
+    assign cfg_inj_data_mask    = inj_mask64[DQ_W-1:0];
+
+    // ------------------------------------------------------------------ parameter checks
+    initial begin
+        if (NREQ * PW_W > 32 || NUM_PORTS > 8) begin
+            $error("fl_regs: at most 8 requesters fit ARB_WEIGHT and ARB (%m)");
+            $finish;
+        end
+        if (MAP_W > 31 || LADDR_W < MAP_W) begin
+            $error("fl_regs: MAP_W must be at most 31 and not above LADDR_W (%m)");
+            $finish;
+        end
+        if (DQ_W != 64 && DQ_W != 32) begin
+            $error("fl_regs: DQ_W must be 64 or 32 (%m)");
+            $finish;
+        end
+    end
+
+endmodule
