@@ -15,7 +15,7 @@ RTL_F      := rtl/fl_ddrc.f
 TS         := --timescale 1ns/1ps
 export PATH := /usr/local/bin:$(PATH)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test bench synth formal venv clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw elab test bench synth formal venv clean
 
 all: lint elab test
 
@@ -26,7 +26,11 @@ $(VENV)/.done: dv/requirements.txt
 
 venv: $(VENV)/.done
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-sw
+
+lint-sw:
+	@mkdir -p $(BUILD)/sw
+	gcc -std=c99 -Wall -Wextra -Werror -pedantic -c sw/fl_ddrc.c -o $(BUILD)/sw/fl_ddrc.o
 
 lint-verilator:
 	@for c in $(CONFIGS); do \

@@ -1,0 +1,144 @@
+/*
+ * Flint-DDRC driver (see fl_ddrc.h and doc/registers.rst).
+ */
+#include "fl_ddrc.h"
+
+static uint32_t rd(const struct fl_ddrc *d, uint32_t off)
+{
+    return d->rd(d->ctx, off);
+}
+
+static void wr(const struct fl_ddrc *d, uint32_t off, uint32_t v)
+{
+    d->wr(d->ctx, off, v);
+}
+
+static int poll(const struct fl_ddrc *d, uint32_t off, uint32_t mask, uint32_t want,
+                uint32_t limit)
+{
+    uint32_t i;
+    for (i = 0; i < limit; i++) {
+        if ((rd(d, off) & mask) == want) {
+            return FL_OK;
+        }
+    }
+    return FL_ERR_TIMEOUT;
+}
+
+int fl_ddrc_probe(const struct fl_ddrc *d)
+{
+    return (rd(d, FL_ID) == FL_ID_VALUE) ? FL_OK : FL_ERR_ID;
+}
+
+void fl_ddrc_set_timing(const struct fl_ddrc *d, const uint16_t t[FL_T_NUM])
+{
+    int k;
+    for (k = 0; k < FL_T_NUM; k++) {
+        wr(d, FL_T_SHADOW(k), t[k]);
+    }
+}
+
+int fl_ddrc_set_map(const struct fl_ddrc *d, uint32_t map0, uint32_t map1, uint32_t limit)
+{
+    wr(d, FL_MAP0, map0);
+    wr(d, FL_MAP1, map1);
+    wr(d, FL_MAP_LIMIT, limit);
+    if (rd(d, FL_STATUS) & FL_STATUS_MAP_ERR) {
+        return FL_ERR_MAP;
+    }
+    return FL_OK;
+}
+
+/* Loads the shadow timing set, runs the initialization sequence and, if asked, the training
+ * read-back. The sequence registers keep their reset values unless the caller wrote them. */
+int fl_ddrc_bring_up(const struct fl_ddrc *d, int train, uint32_t poll_limit)
+{
+    uint32_t ctrl = rd(d, FL_CTRL);
+    int rc;
+
+    if (train) {
+        ctrl |= FL_CTRL_TRAIN_EN;
+    } else {
+        ctrl &= ~FL_CTRL_TRAIN_EN;
+    }
+    wr(d, FL_CTRL, ctrl | FL_CTRL_INIT_START);
+    rc = poll(d, FL_STATUS, FL_STATUS_INIT_DONE, FL_STATUS_INIT_DONE, poll_limit);
+    if (rc != FL_OK) {
+        return rc;
+    }
+    if (train) {
+        uint32_t st = rd(d, FL_STATUS);
+        uint32_t ranks = ((rd(d, FL_HW_CFG) >> 4) & 1u) + 1u;
+        uint32_t r;
+        for (r = 0; r < ranks; r++) {
+            if ((st & FL_STATUS_TRAIN_PASS(r)) == 0u) {
+                return FL_ERR_TRAIN;
+            }
+        }
+    }
+    return FL_OK;
+}
+
+/* Frequency-change style update: write the shadow set, request the apply, put every rank in
+ * self-refresh by software request, wait for the apply, leave self-refresh. */
+int fl_ddrc_apply_timing_in_sr(const struct fl_ddrc *d, const uint16_t t[FL_T_NUM],
+                               uint32_t poll_limit)
+{
+    uint32_t ctrl;
+    int rc;
+
+    fl_ddrc_set_timing(d, t);
+    ctrl = rd(d, FL_CTRL);
+    wr(d, FL_CTRL, ctrl | FL_CTRL_T_APPLY | FL_CTRL_SW_SR_REQ);
+    rc = poll(d, FL_STATUS, FL_STATUS_APPLY_PEND, 0u, poll_limit);
+    wr(d, FL_CTRL, ctrl & ~FL_CTRL_SW_SR_REQ);
+    if (rc != FL_OK) {
+        return rc;
+    }
+    return (rd(d, FL_IRQ_RAW) & FL_IRQ_T_ERR) ? FL_ERR_TIMEOUT : FL_OK;
+}
+
+void fl_ddrc_ecc_status(const struct fl_ddrc *d, struct fl_ecc_status *s)
+{
+    s->ce_count = rd(d, FL_ECC_CE_CNT);
+    s->ue_count = rd(d, FL_ECC_UE_CNT);
+    s->last_addr = rd(d, FL_ECC_ADDR);
+    s->last_syndrome = rd(d, FL_ECC_SYND);
+    s->poison_count = rd(d, FL_POISON_CNT);
+}
+
+void fl_ddrc_ecc_clear(const struct fl_ddrc *d)
+{
+    wr(d, FL_IRQ_RAW, FL_IRQ_ECC_CE | FL_IRQ_ECC_UE | FL_IRQ_POISON);
+}
+
+void fl_ddrc_scrub(const struct fl_ddrc *d, int enable, uint16_t interval)
+{
+    uint32_t ctrl = rd(d, FL_CTRL);
+    wr(d, FL_SCRUB, interval);
+    wr(d, FL_CTRL, enable ? (ctrl | FL_CTRL_SCRUB_EN) : (ctrl & ~FL_CTRL_SCRUB_EN));
+}
+
+void fl_ddrc_power(const struct fl_ddrc *d, int pd_en, uint16_t pd_idle, int sr_en,
+                   uint32_t sr_idle)
+{
+    uint32_t ctrl = rd(d, FL_CTRL) & ~(FL_CTRL_PD_EN | FL_CTRL_SR_EN);
+    uint32_t pwr0 = rd(d, FL_PWR0) & 0xFFFF0000u;
+    uint32_t pwr1 = rd(d, FL_PWR1) & 0xFF000000u;
+
+    wr(d, FL_PWR0, pwr0 | pd_idle);
+    wr(d, FL_PWR1, pwr1 | (sr_idle & 0x00FFFFFFu));
+    if (pd_en) {
+        ctrl |= FL_CTRL_PD_EN;
+    }
+    if (sr_en) {
+        ctrl |= FL_CTRL_SR_EN;
+    }
+    wr(d, FL_CTRL, ctrl);
+}
+
+void fl_ddrc_sched_mode(const struct fl_ddrc *d, uint32_t mode)
+{
+    uint32_t s = rd(d, FL_SCHED) & ~0x3u;
+    wr(d, FL_SCHED, s | (mode & 0x3u));
+}
