@@ -1,0 +1,271 @@
+// fl_axi_port_rd: read half of the AXI4 port. AR words cross into the core clock through an
+// asynchronous FIFO, are split into line pieces for the arbiter (fl_axi_port_rd_split); the
+// ROB's lines become R beats (fl_axi_port_rd_beat) that cross back through a second FIFO.
+// At most RD_OUT bursts are open in the core domain: a burst opens when its AR word is popped
+// and closes when its last R beat enters the R FIFO. No AR word is popped while cfg_ctrl_en
+// is low. In the port domain, stop (synchronized port_stop) holds s_axi_arready low.
+// Latency (core cycles): AR popped in cycle 0, first piece at rd_req_* in cycle 1; a line
+// pushed by the ROB in cycle t has its first beat written into the R FIFO at the end of t+1.
+// Crossing latencies are those of fl_fifo_async (SYNC_STAGES + 1 cycles of the reader).
+// Handshakes: AXI4 AR and R in the port domain; rd_req_valid/ready (AXI rules) and the ROB's
+// rsp_valid push / rsp_ready level in the core domain.
+`include "fl_defs.vh"
+
+module fl_axi_port_rd #(
+    parameter integer AXI_DATA_W = 128,
+    parameter integer AXI_ID_W   = 8,
+    parameter integer AXI_ADDR_W = 40,
+    parameter integer LINE_BYTES = 64,
+    parameter integer RD_OUT     = 16
+) (
+    // ---------------------------------------------------------------- port clock domain
+    input  wire                                     s_axi_aclk,
+    input  wire                                     s_axi_rst,
+    input  wire                                     stop,
+    input  wire [                     AXI_ID_W-1:0] s_axi_arid,
+    input  wire [                   AXI_ADDR_W-1:0] s_axi_araddr,
+    input  wire [                              7:0] s_axi_arlen,
+    input  wire [                              2:0] s_axi_arsize,
+    input  wire [                              1:0] s_axi_arburst,
+    input  wire [                              3:0] s_axi_arqos,
+    input  wire                                     s_axi_arurgent,
+    input  wire                                     s_axi_arvalid,
+    output wire                                     s_axi_arready,
+    output wire [                     AXI_ID_W-1:0] s_axi_rid,
+    output wire [                   AXI_DATA_W-1:0] s_axi_rdata,
+    output wire [                              1:0] s_axi_rresp,
+    output wire                                     s_axi_rlast,
+    output wire                                     s_axi_rvalid,
+    input  wire                                     s_axi_rready,
+    // ---------------------------------------------------------------- core clock domain
+    input  wire                                     clk,
+    input  wire                                     rst,
+    input  wire [AXI_ADDR_W-$clog2(LINE_BYTES)-1:0] cfg_map_limit,
+    input  wire                                     cfg_port_urgent,
+    input  wire                                     cfg_urgent_qos_en,
+    input  wire [                              3:0] cfg_urgent_qos,
+    input  wire                                     cfg_ctrl_en,
+    // Read pieces to the arbiter
+    output wire                                     rd_req_valid,
+    input  wire                                     rd_req_ready,
+    output wire [AXI_ADDR_W-$clog2(LINE_BYTES)-1:0] rd_req_laddr,
+    output wire [                     AXI_ID_W-1:0] rd_req_id,
+    output wire [                              3:0] rd_req_qos,
+    output wire                                     rd_req_urgent,
+    output wire [                   `FL_META_W-1:0] rd_req_meta,
+    output wire                                     rd_req_decerr,
+    // Lines from the ROB
+    input  wire                                     rsp_valid,
+    output wire                                     rsp_ready,
+    input  wire [               LINE_BYTES*8-1:0] rsp_data,
+    input  wire [                     AXI_ID_W-1:0] rsp_id,
+    input  wire [                   `FL_META_W-1:0] rsp_meta,
+    input  wire [                              7:0] rsp_uerr,
+    input  wire                                     rsp_decerr,
+    // Status
+    output wire                                     rd_idle
+);
+
+    localparam integer AR_FIFO_DEPTH = 8;
+    localparam integer R_FIFO_DEPTH = 8;
+    localparam integer BUF_LINES = 4;
+    localparam integer OUT_W = $clog2(RD_OUT + 1);
+    localparam [OUT_W-1:0] OUT_MAX = RD_OUT[OUT_W-1:0];
+    localparam [OUT_W-1:0] OUT_ONE = {{(OUT_W - 1) {1'b0}}, 1'b1};
+
+    // AR FIFO word: {urgent, qos, burst, size, len, addr, id}.
+    localparam integer AR_ID_OFF = 0;
+    localparam integer AR_ADDR_OFF = AR_ID_OFF + AXI_ID_W;
+    localparam integer AR_LEN_OFF = AR_ADDR_OFF + AXI_ADDR_W;
+    localparam integer AR_SIZE_OFF = AR_LEN_OFF + 8;
+    localparam integer AR_BURST_OFF = AR_SIZE_OFF + 3;
+    localparam integer AR_QOS_OFF = AR_BURST_OFF + 2;
+    localparam integer AR_URGENT_OFF = AR_QOS_OFF + 4;
+    localparam integer AR_W = AR_URGENT_OFF + 1;
+
+    // R FIFO word: {last, resp, data, id}.
+    localparam integer R_ID_OFF = 0;
+    localparam integer R_DATA_OFF = R_ID_OFF + AXI_ID_W;
+    localparam integer R_RESP_OFF = R_DATA_OFF + AXI_DATA_W;
+    localparam integer R_LAST_OFF = R_RESP_OFF + 2;
+    localparam integer R_W = R_LAST_OFF + 1;
+
+    // ------------------------------------------------------------------ AR crossing
+    wire [AR_W-1:0] ar_s_data;
+    wire            ar_s_valid;
+    wire            ar_s_ready;
+    // Source-side empty is not needed: idle is judged from the core side.
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-net"
+    wire            ar_s_empty_unused;
+`pragma diagnostic pop
+    wire            ar_m_valid;
+    wire            ar_m_ready;
+    wire [AR_W-1:0] ar_m_data;
+
+    assign ar_s_data[AR_ID_OFF+:AXI_ID_W]     = s_axi_arid;
+    assign ar_s_data[AR_ADDR_OFF+:AXI_ADDR_W] = s_axi_araddr;
+    assign ar_s_data[AR_LEN_OFF+:8]           = s_axi_arlen;
+    assign ar_s_data[AR_SIZE_OFF+:3]          = s_axi_arsize;
+    assign ar_s_data[AR_BURST_OFF+:2]         = s_axi_arburst;
+    assign ar_s_data[AR_QOS_OFF+:4]           = s_axi_arqos;
+    assign ar_s_data[AR_URGENT_OFF]           = s_axi_arurgent;
+
+    // No new AR is accepted while the port is stopped.
+    assign ar_s_valid    = s_axi_arvalid && !stop;
+    assign s_axi_arready = ar_s_ready && !stop;
+
+    fl_fifo_async #(
+        .WIDTH      (AR_W),
+        .DEPTH      (AR_FIFO_DEPTH),
+        .SYNC_STAGES(2)
+    ) u_ar_fifo (
+        .s_clk      (s_axi_aclk),
+        .s_rst      (s_axi_rst),
+        .s_valid    (ar_s_valid),
+        .s_ready    (ar_s_ready),
+        .s_data     (ar_s_data),
+        .s_empty    (ar_s_empty_unused),
+        .m_clk      (clk),
+        .m_rst      (rst),
+        .m_valid    (ar_m_valid),
+        .m_ready    (ar_m_ready),
+        .m_data     (ar_m_data)
+    );
+
+    // ------------------------------------------------------------------ outstanding bursts
+    reg  [OUT_W-1:0] out_cnt_reg;
+    reg  [OUT_W-1:0] out_cnt_next;
+    wire             ar_pop;
+    wire             burst_close;
+    wire             ar_allow;
+
+    assign ar_allow = cfg_ctrl_en && (out_cnt_reg != OUT_MAX);
+    assign ar_pop   = ar_m_valid && ar_m_ready;
+
+    always @* begin
+        out_cnt_next = out_cnt_reg;
+        if (ar_pop && !burst_close) begin
+            out_cnt_next = out_cnt_reg + OUT_ONE;
+        end else if (!ar_pop && burst_close) begin
+            out_cnt_next = out_cnt_reg - OUT_ONE;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            out_cnt_reg <= {OUT_W{1'b0}};
+        end else begin
+            out_cnt_reg <= out_cnt_next;
+        end
+    end
+
+    // ------------------------------------------------------------------ burst split
+    wire split_busy;
+
+    fl_axi_port_rd_split #(
+        .AXI_DATA_W       (AXI_DATA_W),
+        .AXI_ID_W         (AXI_ID_W),
+        .AXI_ADDR_W       (AXI_ADDR_W),
+        .LINE_BYTES       (LINE_BYTES)
+    ) u_split (
+        .clk              (clk),
+        .rst              (rst),
+        .cfg_map_limit    (cfg_map_limit),
+        .cfg_port_urgent  (cfg_port_urgent),
+        .cfg_urgent_qos_en(cfg_urgent_qos_en),
+        .cfg_urgent_qos   (cfg_urgent_qos),
+        .ar_valid         (ar_m_valid),
+        .ar_ready         (ar_m_ready),
+        .ar_allow         (ar_allow),
+        .ar_id            (ar_m_data[AR_ID_OFF+:AXI_ID_W]),
+        .ar_addr          (ar_m_data[AR_ADDR_OFF+:AXI_ADDR_W]),
+        .ar_len           (ar_m_data[AR_LEN_OFF+:8]),
+        .ar_size          (ar_m_data[AR_SIZE_OFF+:3]),
+        .ar_burst         (ar_m_data[AR_BURST_OFF+:2]),
+        .ar_qos           (ar_m_data[AR_QOS_OFF+:4]),
+        .ar_urgent        (ar_m_data[AR_URGENT_OFF]),
+        .rd_req_valid     (rd_req_valid),
+        .rd_req_ready     (rd_req_ready),
+        .rd_req_laddr     (rd_req_laddr),
+        .rd_req_id        (rd_req_id),
+        .rd_req_qos       (rd_req_qos),
+        .rd_req_urgent    (rd_req_urgent),
+        .rd_req_meta      (rd_req_meta),
+        .rd_req_decerr    (rd_req_decerr),
+        .busy             (split_busy)
+    );
+
+    // ------------------------------------------------------------------ R beats
+    wire                  r_valid;
+    wire                  r_ready;
+    wire [AXI_ID_W-1:0]   r_id;
+    wire [AXI_DATA_W-1:0] r_data;
+    wire [1:0]            r_resp;
+    wire                  r_last;
+    wire                  beat_empty;
+
+    fl_axi_port_rd_beat #(
+        .AXI_DATA_W(AXI_DATA_W),
+        .AXI_ID_W  (AXI_ID_W),
+        .LINE_BYTES(LINE_BYTES),
+        .BUF_LINES (BUF_LINES)
+    ) u_beat (
+        .clk       (clk),
+        .rst       (rst),
+        .rsp_valid (rsp_valid),
+        .rsp_ready (rsp_ready),
+        .rsp_data  (rsp_data),
+        .rsp_id    (rsp_id),
+        .rsp_meta  (rsp_meta),
+        .rsp_uerr  (rsp_uerr),
+        .rsp_decerr(rsp_decerr),
+        .r_valid   (r_valid),
+        .r_ready   (r_ready),
+        .r_id      (r_id),
+        .r_data    (r_data),
+        .r_resp    (r_resp),
+        .r_last    (r_last),
+        .empty     (beat_empty)
+    );
+
+    assign burst_close = r_valid && r_ready && r_last;
+
+    // ------------------------------------------------------------------ R crossing
+    wire [R_W-1:0] r_s_data;
+    wire           r_s_empty;
+    wire [R_W-1:0] r_m_data;
+
+    assign r_s_data[R_ID_OFF+:AXI_ID_W]     = r_id;
+    assign r_s_data[R_DATA_OFF+:AXI_DATA_W] = r_data;
+    assign r_s_data[R_RESP_OFF+:2]          = r_resp;
+    assign r_s_data[R_LAST_OFF]             = r_last;
+
+    fl_fifo_async #(
+        .WIDTH      (R_W),
+        .DEPTH      (R_FIFO_DEPTH),
+        .SYNC_STAGES(2)
+    ) u_r_fifo (
+        .s_clk      (clk),
+        .s_rst      (rst),
+        .s_valid    (r_valid),
+        .s_ready    (r_ready),
+        .s_data     (r_s_data),
+        .s_empty    (r_s_empty),
+        .m_clk      (s_axi_aclk),
+        .m_rst      (s_axi_rst),
+        .m_valid    (s_axi_rvalid),
+        .m_ready    (s_axi_rready),
+        .m_data     (r_m_data)
+    );
+
+    assign s_axi_rid   = r_m_data[R_ID_OFF+:AXI_ID_W];
+    assign s_axi_rdata = r_m_data[R_DATA_OFF+:AXI_DATA_W];
+    assign s_axi_rresp = r_m_data[R_RESP_OFF+:2];
+    assign s_axi_rlast = r_m_data[R_LAST_OFF];
+
+    // ------------------------------------------------------------------ status
+    assign rd_idle = (out_cnt_reg == {OUT_W{1'b0}}) && !ar_m_valid && r_s_empty &&
+        !split_busy && beat_empty;
+
+endmodule

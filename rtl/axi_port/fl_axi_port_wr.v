@@ -1,0 +1,256 @@
+// fl_axi_port_wr: write half of the AXI4 port. AW and W cross into the core clock through two
+// asynchronous FIFOs (W may arrive before its AW: the FIFOs absorb it); fl_axi_port_wr_line
+// assembles each burst's lines and offers them to the arbiter; one B per burst, in AW order,
+// crosses back through a third FIFO once every piece of the burst was taken and its last W
+// beat consumed. At most WR_OUT bursts are open in the core domain (from the AW pop to the B
+// push). No AW word is popped while cfg_ctrl_en is low. In the port domain, stop
+// (synchronized port_stop) holds s_axi_awready low; W keeps flowing.
+// Latency (core cycles): one W beat per cycle; a line is offered the cycle after its last
+// beat; B enters the B FIFO in the cycle its last piece is granted. Crossing latencies are
+// those of fl_fifo_async.
+// Handshakes: AXI4 AW, W and B in the port domain; wr_req_valid/ready (AXI rules) in the core.
+module fl_axi_port_wr #(
+    parameter integer AXI_DATA_W = 128,
+    parameter integer AXI_ID_W   = 8,
+    parameter integer AXI_ADDR_W = 40,
+    parameter integer LINE_BYTES = 64,
+    parameter integer WR_OUT     = 16
+) (
+    // ---------------------------------------------------------------- port clock domain
+    input  wire                                     s_axi_aclk,
+    input  wire                                     s_axi_rst,
+    input  wire                                     stop,
+    input  wire [                     AXI_ID_W-1:0] s_axi_awid,
+    input  wire [                   AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  wire [                              7:0] s_axi_awlen,
+    input  wire [                              2:0] s_axi_awsize,
+    input  wire [                              1:0] s_axi_awburst,
+    input  wire [                              3:0] s_axi_awqos,
+    input  wire                                     s_axi_awvalid,
+    output wire                                     s_axi_awready,
+    input  wire [                   AXI_DATA_W-1:0] s_axi_wdata,
+    input  wire [                 AXI_DATA_W/8-1:0] s_axi_wstrb,
+    input  wire                                     s_axi_wvalid,
+    output wire                                     s_axi_wready,
+    output wire [                     AXI_ID_W-1:0] s_axi_bid,
+    output wire [                              1:0] s_axi_bresp,
+    output wire                                     s_axi_bvalid,
+    input  wire                                     s_axi_bready,
+    // ---------------------------------------------------------------- core clock domain
+    input  wire                                     clk,
+    input  wire                                     rst,
+    input  wire [AXI_ADDR_W-$clog2(LINE_BYTES)-1:0] cfg_map_limit,
+    input  wire                                     cfg_ctrl_en,
+    // Write pieces to the arbiter
+    output wire                                     wr_req_valid,
+    input  wire                                     wr_req_ready,
+    output wire [AXI_ADDR_W-$clog2(LINE_BYTES)-1:0] wr_req_laddr,
+    output wire [                              3:0] wr_req_qos,
+    output wire [               LINE_BYTES*8-1:0] wr_req_data,
+    output wire [                 LINE_BYTES-1:0] wr_req_strb,
+    // Status
+    output wire                                     wr_idle
+);
+
+    localparam integer AW_FIFO_DEPTH = 8;
+    localparam integer W_FIFO_DEPTH = 8;
+    localparam integer B_FIFO_DEPTH = 4;
+    localparam integer OUT_W = $clog2(WR_OUT + 1);
+    localparam [OUT_W-1:0] OUT_MAX = WR_OUT[OUT_W-1:0];
+    localparam [OUT_W-1:0] OUT_ONE = {{(OUT_W - 1) {1'b0}}, 1'b1};
+
+    // AW FIFO word: {qos, burst, size, len, addr, id}.
+    localparam integer AW_ID_OFF = 0;
+    localparam integer AW_ADDR_OFF = AW_ID_OFF + AXI_ID_W;
+    localparam integer AW_LEN_OFF = AW_ADDR_OFF + AXI_ADDR_W;
+    localparam integer AW_SIZE_OFF = AW_LEN_OFF + 8;
+    localparam integer AW_BURST_OFF = AW_SIZE_OFF + 3;
+    localparam integer AW_QOS_OFF = AW_BURST_OFF + 2;
+    localparam integer AW_W = AW_QOS_OFF + 4;
+
+    // W FIFO word: {strb, data}.
+    localparam integer W_DATA_OFF = 0;
+    localparam integer W_STRB_OFF = W_DATA_OFF + AXI_DATA_W;
+    localparam integer W_W = W_STRB_OFF + AXI_DATA_W / 8;
+
+    // B FIFO word: {resp, id}.
+    localparam integer B_ID_OFF = 0;
+    localparam integer B_RESP_OFF = B_ID_OFF + AXI_ID_W;
+    localparam integer B_W = B_RESP_OFF + 2;
+
+    // ------------------------------------------------------------------ AW crossing
+    wire [AW_W-1:0] aw_s_data;
+    wire            aw_s_valid;
+    wire            aw_s_ready;
+    // Source-side empty is not needed: idle is judged from the core side.
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-net"
+    wire            aw_s_empty_unused;
+`pragma diagnostic pop
+    wire            aw_m_valid;
+    wire            aw_m_ready;
+    wire [AW_W-1:0] aw_m_data;
+
+    assign aw_s_data[AW_ID_OFF+:AXI_ID_W]     = s_axi_awid;
+    assign aw_s_data[AW_ADDR_OFF+:AXI_ADDR_W] = s_axi_awaddr;
+    assign aw_s_data[AW_LEN_OFF+:8]           = s_axi_awlen;
+    assign aw_s_data[AW_SIZE_OFF+:3]          = s_axi_awsize;
+    assign aw_s_data[AW_BURST_OFF+:2]         = s_axi_awburst;
+    assign aw_s_data[AW_QOS_OFF+:4]           = s_axi_awqos;
+
+    // No new AW is accepted while the port is stopped.
+    assign aw_s_valid    = s_axi_awvalid && !stop;
+    assign s_axi_awready = aw_s_ready && !stop;
+
+    fl_fifo_async #(
+        .WIDTH      (AW_W),
+        .DEPTH      (AW_FIFO_DEPTH),
+        .SYNC_STAGES(2)
+    ) u_aw_fifo (
+        .s_clk      (s_axi_aclk),
+        .s_rst      (s_axi_rst),
+        .s_valid    (aw_s_valid),
+        .s_ready    (aw_s_ready),
+        .s_data     (aw_s_data),
+        .s_empty    (aw_s_empty_unused),
+        .m_clk      (clk),
+        .m_rst      (rst),
+        .m_valid    (aw_m_valid),
+        .m_ready    (aw_m_ready),
+        .m_data     (aw_m_data)
+    );
+
+    // ------------------------------------------------------------------ W crossing
+    wire [W_W-1:0] w_s_data;
+    // Source-side empty is not needed: idle is judged from the core side.
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-net"
+    wire           w_s_empty_unused;
+`pragma diagnostic pop
+    wire           w_m_valid;
+    wire           w_m_ready;
+    wire [W_W-1:0] w_m_data;
+
+    assign w_s_data[W_DATA_OFF+:AXI_DATA_W]   = s_axi_wdata;
+    assign w_s_data[W_STRB_OFF+:AXI_DATA_W/8] = s_axi_wstrb;
+
+    fl_fifo_async #(
+        .WIDTH      (W_W),
+        .DEPTH      (W_FIFO_DEPTH),
+        .SYNC_STAGES(2)
+    ) u_w_fifo (
+        .s_clk      (s_axi_aclk),
+        .s_rst      (s_axi_rst),
+        .s_valid    (s_axi_wvalid),
+        .s_ready    (s_axi_wready),
+        .s_data     (w_s_data),
+        .s_empty    (w_s_empty_unused),
+        .m_clk      (clk),
+        .m_rst      (rst),
+        .m_valid    (w_m_valid),
+        .m_ready    (w_m_ready),
+        .m_data     (w_m_data)
+    );
+
+    // ------------------------------------------------------------------ outstanding bursts
+    reg  [OUT_W-1:0] out_cnt_reg;
+    reg  [OUT_W-1:0] out_cnt_next;
+    wire             aw_pop;
+    wire             b_push;
+    wire             aw_allow;
+
+    assign aw_allow = cfg_ctrl_en && (out_cnt_reg != OUT_MAX);
+    assign aw_pop   = aw_m_valid && aw_m_ready;
+
+    always @* begin
+        out_cnt_next = out_cnt_reg;
+        if (aw_pop && !b_push) begin
+            out_cnt_next = out_cnt_reg + OUT_ONE;
+        end else if (!aw_pop && b_push) begin
+            out_cnt_next = out_cnt_reg - OUT_ONE;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            out_cnt_reg <= {OUT_W{1'b0}};
+        end else begin
+            out_cnt_reg <= out_cnt_next;
+        end
+    end
+
+    // ------------------------------------------------------------------ line assembly
+    wire                b_ready;
+    wire [AXI_ID_W-1:0] b_id;
+    wire [1:0]          b_resp;
+    wire                line_busy;
+
+    fl_axi_port_wr_line #(
+        .AXI_DATA_W   (AXI_DATA_W),
+        .AXI_ID_W     (AXI_ID_W),
+        .AXI_ADDR_W   (AXI_ADDR_W),
+        .LINE_BYTES   (LINE_BYTES)
+    ) u_line (
+        .clk          (clk),
+        .rst          (rst),
+        .cfg_map_limit(cfg_map_limit),
+        .aw_valid     (aw_m_valid),
+        .aw_ready     (aw_m_ready),
+        .aw_allow     (aw_allow),
+        .aw_id        (aw_m_data[AW_ID_OFF+:AXI_ID_W]),
+        .aw_addr      (aw_m_data[AW_ADDR_OFF+:AXI_ADDR_W]),
+        .aw_len       (aw_m_data[AW_LEN_OFF+:8]),
+        .aw_size      (aw_m_data[AW_SIZE_OFF+:3]),
+        .aw_burst     (aw_m_data[AW_BURST_OFF+:2]),
+        .aw_qos       (aw_m_data[AW_QOS_OFF+:4]),
+        .w_valid      (w_m_valid),
+        .w_ready      (w_m_ready),
+        .w_data       (w_m_data[W_DATA_OFF+:AXI_DATA_W]),
+        .w_strb       (w_m_data[W_STRB_OFF+:AXI_DATA_W/8]),
+        .wr_req_valid (wr_req_valid),
+        .wr_req_ready (wr_req_ready),
+        .wr_req_laddr (wr_req_laddr),
+        .wr_req_qos   (wr_req_qos),
+        .wr_req_data  (wr_req_data),
+        .wr_req_strb  (wr_req_strb),
+        .b_valid      (b_push),
+        .b_ready      (b_ready),
+        .b_id         (b_id),
+        .b_resp       (b_resp),
+        .busy         (line_busy)
+    );
+
+    // ------------------------------------------------------------------ B crossing
+    wire [B_W-1:0] b_s_data;
+    wire           b_s_empty;
+    wire [B_W-1:0] b_m_data;
+
+    assign b_s_data[B_ID_OFF+:AXI_ID_W] = b_id;
+    assign b_s_data[B_RESP_OFF+:2]      = b_resp;
+
+    fl_fifo_async #(
+        .WIDTH      (B_W),
+        .DEPTH      (B_FIFO_DEPTH),
+        .SYNC_STAGES(2)
+    ) u_b_fifo (
+        .s_clk      (clk),
+        .s_rst      (rst),
+        .s_valid    (b_push),
+        .s_ready    (b_ready),
+        .s_data     (b_s_data),
+        .s_empty    (b_s_empty),
+        .m_clk      (s_axi_aclk),
+        .m_rst      (s_axi_rst),
+        .m_valid    (s_axi_bvalid),
+        .m_ready    (s_axi_bready),
+        .m_data     (b_m_data)
+    );
+
+    assign s_axi_bid   = b_m_data[B_ID_OFF+:AXI_ID_W];
+    assign s_axi_bresp = b_m_data[B_RESP_OFF+:2];
+
+    // ------------------------------------------------------------------ status
+    assign wr_idle = (out_cnt_reg == {OUT_W{1'b0}}) && !aw_m_valid && !w_m_valid && b_s_empty &&
+        !line_busy;
+
+endmodule
