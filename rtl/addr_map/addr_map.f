@@ -1,0 +1,1 @@
+rtl/addr_map/fl_addr_map.v

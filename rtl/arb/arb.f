@@ -1,0 +1,2 @@
+rtl/arb/fl_arb_pick.v
+rtl/arb/fl_arb.v
