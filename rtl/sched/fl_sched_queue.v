@@ -1,0 +1,388 @@
+`include "fl_defs.vh"
+
+// fl_sched_queue: first scheduler stage for one transaction queue (read or write).
+// Function: per entry, from the queue outputs, the bank readiness flags and the command on
+// the bus now, registers whether the entry's column command may issue two cycles later (with
+// its earliest phase, class and auto-precharge hint), and per rank the best row-command
+// candidate of the queue (ACT to a closed bank, PRE of a bank open on another row), picked by
+// class (urgent, aged, ACT before PRE) and then age through the queue's age matrix. Keeps the
+// per-entry wait counters (age limit) and row-miss flags.
+// Latency: inputs of cycle t, registered at the end of t, used by the pick in t+1, issue in
+// t+2. The bank flags seen in t apply to an issue in t+1; one cycle later they still hold
+// except for the commands of cycles t and t+1: the command on the bus in t is checked here
+// (the rules of doc/units/sched.rst, "Two-cycle rule"), the one picked in t by the second stage.
+// In-order mode: only the two oldest valid entries (h1, h2) may offer a column command (h2
+// only while h1 issues), only h1 a row command.
+// Handshakes: none (fixed pipeline).
+module fl_sched_queue #(
+    parameter integer N         = 32,
+    parameter integer BANK_W    = 5,
+    parameter integer NBANK     = 32,
+    parameter integer BG_W      = 2,
+    parameter integer BA_W      = 2,
+    parameter integer NUM_RANKS = 2,
+    parameter integer IS_WQ     = 0
+) (
+    input  wire                               clk,
+    input  wire                               rst,
+    // ---------------------------------------------------------------- queue entries
+    input  wire [                      N-1:0] q_valid,
+    input  wire [               N*BANK_W-1:0] q_bank,
+    input  wire [                      N-1:0] q_hit,
+    input  wire [                      N-1:0] q_urgent,        // read queue only
+    input  wire [                      N-1:0] q_block,         // write queue only
+    input  wire [                      N-1:0] q_fill,          // write queue only
+    input  wire [                    N*N-1:0] q_older,
+    // ---------------------------------------------------------------- bank flags (fl_bank)
+    input  wire [                  NBANK-1:0] bank_open,
+    input  wire [                  NBANK-1:0] bank_rd_ok,
+    input  wire [                  NBANK-1:0] bank_wr_ok,
+    input  wire [                  NBANK-1:0] bank_act_ok,
+    input  wire [                  NBANK-1:0] bank_pre_ok,
+    // ---------------------------------------------------------------- bank summaries (t-1)
+    input  wire [                NBANK*2-1:0] bs_hit_cnt,
+    input  wire [                  NBANK-1:0] bs_pre_allow,
+    input  wire [                  NBANK-1:0] bs_col_hold,
+    // ---------------------------------------------------------------- command bus now
+    input  wire                               bus_col_valid,
+    input  wire                               bus_col_write,
+    input  wire                               bus_col_ap,
+    input  wire                               bus_col_fill,
+    input  wire [                 BANK_W-1:0] bus_col_bank,
+    input  wire                               bus_col_here,    // an entry of this queue
+    input  wire [              $clog2(N)-1:0] bus_col_idx,
+    input  wire                               bus_row_valid,
+    input  wire                               bus_row_rank_cmd,
+    input  wire [                 BANK_W-1:0] bus_row_bank,
+    // Column after column two cycles apart, per relation (0 same rank and group, 1 same rank
+    // other group, 2 other rank): allowed, and the earliest phase.
+    input  wire [                        2:0] tb_ok,
+    input  wire [      3*`FL_PHASE_W-1:0]     tb_ph,
+    // ---------------------------------------------------------------- control
+    input  wire                               go,              // init done, no PHY update
+    input  wire [                        1:0] rank_stop,       // per rank: no new commands
+    input  wire                               serve,           // this queue is served
+    input  wire                               mode_inorder,
+    input  wire                               age_tick,
+    input  wire                               age_zero,        // age limit 0: all aged
+    // ---------------------------------------------------------------- column candidates
+    output reg  [                      N-1:0] c_rdy,
+    output reg  [                      N-1:0] c_urg,
+    output reg  [                      N-1:0] c_aged,
+    output reg  [                      N-1:0] c_rd,            // the column command is a RD
+    output reg  [                      N-1:0] c_ap,
+    output reg  [        N*`FL_PHASE_W-1:0]   c_ph,
+    output reg  [                      N-1:0] c_h1,
+    output reg  [                      N-1:0] c_h2,
+    output wire [                      N-1:0] c_miss,
+    // ---------------------------------------------------------------- row candidate per rank
+    output reg  [              NUM_RANKS-1:0] rw_valid,
+    output reg  [            NUM_RANKS*3-1:0] rw_key,          // {urgent, aged, ACT}
+    output reg  [       NUM_RANKS*BANK_W-1:0] rw_bank,
+    output reg  [NUM_RANKS*$clog2(N)-1:0]     rw_idx,
+    // ---------------------------------------------------------------- to the summaries
+    output wire [                      N-1:0] e_vhit,          // valid row hit
+    output wire [                      N-1:0] e_ehit,          // eligible row hit
+    output wire [                      N-1:0] e_amiss,         // aged, eligible, miss
+    output wire [                      N-1:0] e_ahit,          // aged, eligible, hit
+    output wire                               any_avail,
+    output wire                               head_aged,
+    output wire [              NUM_RANKS-1:0] rank_hit
+);
+
+    localparam integer IDX_W = $clog2(N);
+    localparam integer PH_W = `FL_PHASE_W;
+    localparam integer AGE_W = 5;
+    // The counter advances every age_limit cycles; 17 steps: waited more than 16 * age_limit.
+    localparam [AGE_W-1:0] AGE_MAX = 5'd17;
+    localparam integer KEY_W = 3;
+    localparam integer NKEY = 1 << KEY_W;
+
+    initial begin
+        if ((N < 2) || (N > 64) || ((1 << IDX_W) != N)) begin
+            $error("fl_sched_queue: N must be a power of two in 2..64 (%m)");
+            $finish;
+        end
+        if ((NBANK != (1 << BANK_W)) || (BANK_W != 1 + BG_W + BA_W)) begin
+            $error("fl_sched_queue: NBANK/BANK_W inconsistent with BG_W, BA_W (%m)");
+            $finish;
+        end
+        if ((NUM_RANKS < 1) || (NUM_RANKS > 2)) begin
+            $error("fl_sched_queue: NUM_RANKS must be 1 or 2 (%m)");
+            $finish;
+        end
+    end
+
+    // ------------------------------------------------------------------ per-entry state
+    reg  [    N*AGE_W-1:0] age_reg;
+    reg  [    N*AGE_W-1:0] age_next;
+    reg  [          N-1:0] miss_reg;
+    reg  [          N-1:0] miss_next;
+    reg  [          N-1:0] vhit_d_reg;
+
+    // ------------------------------------------------------------------ per-entry terms
+    wire [          N-1:0] on_bus;      // this entry's column command is on the bus now
+    wire [          N-1:0] done_bus;    // ... and it was its last one (not a fill)
+    wire [          N-1:0] aged;
+    wire [          N-1:0] avail;       // valid, unblocked, rank not stopped, not on the bus
+    wire [          N-1:0] elig_n;      // eligible, reordering modes
+    wire [          N-1:0] elig_io;     // eligible, in-order mode (before the head filter)
+    wire [          N-1:0] dir_rd;
+    wire [          N-1:0] col_base;
+    wire [          N-1:0] col_next;
+    wire [          N-1:0] ap_next;
+    wire [     N*PH_W-1:0] ph_next;
+    wire [          N-1:0] act_base;
+    wire [          N-1:0] pre_base;
+    wire [          N-1:0] act_n;
+    wire [          N-1:0] pre_n;
+    wire [          N-1:0] urg_n;
+    wire [          N-1:0] aged_n;
+    wire [  N*KEY_W-1:0]   key;
+    wire [          N-1:0] head1;
+    wire [          N-1:0] head2;
+    wire [          N-1:0] on_rank1;
+
+    genvar i;
+    generate
+        for (i = 0; i < N; i = i + 1) begin : g_entry
+            localparam [IDX_W-1:0] ENTRY = i;
+            wire [BANK_W-1:0] bank = q_bank[i*BANK_W+:BANK_W];
+            wire              rank = bank[BANK_W-1];
+            wire [  BG_W-1:0] bg = bank[BA_W+:BG_W];
+            wire              same_rank = rank == bus_col_bank[BANK_W-1];
+            wire              same_bg = bg == bus_col_bank[BA_W+:BG_W];
+            wire [       1:0] rel = !same_rank ? 2'd2 : (same_bg ? 2'd0 : 2'd1);
+            wire [       1:0] cnt = bs_hit_cnt[bank*2+:2];
+            wire              other_leaves;
+            wire              tb_col;
+            wire              tb_row;
+            wire              col_ok;
+
+            assign on_rank1[i] = rank;
+            assign on_bus[i] = bus_col_here && (bus_col_idx == ENTRY);
+            assign done_bus[i] = on_bus[i] && ((IS_WQ == 0) || !bus_col_fill);
+            assign aged[i] = age_zero || (age_reg[i*AGE_W+:AGE_W] == AGE_MAX);
+            assign dir_rd[i] = (IS_WQ == 0) || q_fill[i];
+            assign avail[i] = q_valid[i] && ((IS_WQ == 0) || !q_block[i]) && !on_bus[i] &&
+                !rank_stop[rank];
+            assign urg_n[i] = (IS_WQ == 0) && q_urgent[i] && !mode_inorder;
+            assign aged_n[i] = aged[i] && !mode_inorder;
+            assign elig_n[i] = go && avail[i] && !mode_inorder &&
+                (serve || urg_n[i] || aged[i]);
+            assign elig_io[i] = go && avail[i] && mode_inorder && serve;
+
+            // Against the command on the bus (issued two cycles before this entry could be):
+            // column after column in the same direction with the two-cycle distance; nothing
+            // to the bank of a row command or of a column command with auto-precharge; nothing
+            // to the rank of a rank command.
+            assign tb_col = !bus_col_valid ||
+                ((dir_rd[i] == !bus_col_write) && tb_ok[rel] &&
+                 !(bus_col_ap && (bank == bus_col_bank)));
+            assign tb_row = !bus_row_valid ||
+                (bus_row_rank_cmd ? (rank != bus_row_bank[BANK_W-1]) : (bank != bus_row_bank));
+            assign col_ok = dir_rd[i] ? bank_rd_ok[bank] : bank_wr_ok[bank];
+            assign col_base[i] = q_hit[i] && col_ok && tb_col && tb_row;
+            assign ph_next[i*PH_W+:PH_W] = !bus_col_valid ? {PH_W{1'b0}} :
+                ((rel == 2'd2) ? tb_ph[2*PH_W+:PH_W] :
+                 ((rel == 2'd1) ? tb_ph[PH_W+:PH_W] : tb_ph[0+:PH_W]));
+
+            // Auto-precharge: no other valid entry hits this bank (hence this row). The count
+            // is of the cycle before; it may include this entry and the entry on the bus now.
+            // The internal precharge (RD + tRTP, WR + CWL + BL/2 + tWR) is a PRE of the timing
+            // rules and must not come before ACT + tRAS: auto-precharge only where a PRE of the
+            // bank is legal already in cycle t+1 (bank_pre_ok counts every command up to t-1;
+            // the column commands of t and t+1 to this bank are in the same direction, and the
+            // internal precharge comes after their own bounds).
+            assign other_leaves = bus_col_valid && !bus_col_fill && (bus_col_bank == bank);
+            assign ap_next[i] = (cnt != 2'd3) &&
+                ({1'b0, cnt} <= ({2'b00, vhit_d_reg[i]} + {2'b00, other_leaves})) &&
+                bank_pre_ok[bank] && !((IS_WQ != 0) && q_fill[i]);
+
+            // Row commands (prefilter; the second stage checks the fresh flags).
+            assign act_base[i] = avail[i] && !bank_open[bank] && bank_act_ok[bank] && tb_row;
+            assign pre_base[i] = avail[i] && bank_open[bank] && !q_hit[i] &&
+                bank_pre_ok[bank] && tb_row;
+            assign act_n[i] = elig_n[i] && act_base[i];
+            assign pre_n[i] = elig_n[i] && pre_base[i] && bs_pre_allow[bank];
+            assign key[i*KEY_W+:KEY_W] = {urg_n[i], aged_n[i], act_base[i]};
+
+            assign col_next[i] = col_base[i] &&
+                ((elig_n[i] && (aged[i] || !bs_col_hold[bank])) ||
+                 (elig_io[i] && (head1[i] || head2[i])));
+
+            // Summaries for the next cycle.
+            assign e_vhit[i] = q_valid[i] && q_hit[i] && !on_bus[i];
+            assign e_ehit[i] = elig_n[i] && q_hit[i];
+            assign e_amiss[i] = elig_n[i] && aged[i] && !q_hit[i];
+            assign e_ahit[i] = elig_n[i] && aged[i] && q_hit[i];
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------ in-order heads
+    fl_sched_oldest #(
+        .N(N)
+    ) u_head1 (
+        .req   (avail),
+        .older (q_older),
+        .oldest(head1)
+    );
+
+    fl_sched_oldest #(
+        .N(N)
+    ) u_head2 (
+        .req   (avail & ~head1),
+        .older (q_older),
+        .oldest(head2)
+    );
+
+    assign any_avail = |avail;
+    assign head_aged = |(head1 & aged);
+
+    // ------------------------------------------------------------------ row pick per rank
+    wire [NUM_RANKS-1:0]        row_any;
+    wire [NUM_RANKS*IDX_W-1:0]  row_idx;
+    wire [NUM_RANKS*BANK_W-1:0] row_bank;
+    wire [NUM_RANKS*KEY_W-1:0]  row_key;
+
+    genvar r;
+    genvar k;
+    generate
+        for (r = 0; r < NUM_RANKS; r = r + 1) begin : g_rank
+            wire [N-1:0] in_rank = (r == 0) ? ~on_rank1 : on_rank1;
+            wire [N-1:0] cand = (act_n | pre_n) & in_rank;
+            wire [N-1:0] cand_io = elig_io & head1 & (act_base | pre_base) & in_rank;
+            wire [NKEY-1:0] key_any;
+            wire [NKEY-1:0] key_best;
+            wire [N-1:0] best;
+            wire [N-1:0] pick_n;
+            wire [N-1:0] pick;
+            wire pick_valid;
+            reg [BANK_W-1:0] bank_sel;
+            reg [KEY_W-1:0] key_sel;
+
+            // Highest class present, then the oldest of that class.
+            for (k = 0; k < NKEY; k = k + 1) begin : g_key
+                wire [N-1:0] match;
+                for (i = 0; i < N; i = i + 1) begin : g_match
+                    assign match[i] = cand[i] && (key[i*KEY_W+:KEY_W] == k);
+                end
+                assign key_any[k] = |match;
+                if (k == NKEY - 1) begin : g_top
+                    assign key_best[k] = key_any[k];
+                end else begin : g_lower
+                    assign key_best[k] = key_any[k] && !(|key_any[NKEY-1:k+1]);
+                end
+            end
+            for (i = 0; i < N; i = i + 1) begin : g_best
+                assign best[i] = cand[i] && key_best[key[i*KEY_W+:KEY_W]];
+            end
+
+            fl_sched_oldest #(
+                .N(N)
+            ) u_pick (
+                .req   (best),
+                .older (q_older),
+                .oldest(pick_n)
+            );
+
+            assign pick = mode_inorder ? cand_io : pick_n;
+            fl_onehot_enc #(
+                .N(N)
+            ) u_enc (
+                .onehot(pick),
+                .idx   (row_idx[r*IDX_W+:IDX_W]),
+                .valid (pick_valid)
+            );
+            assign row_any[r] = pick_valid;
+
+            integer e;
+            always @* begin
+                bank_sel = {BANK_W{1'b0}};
+                key_sel = {KEY_W{1'b0}};
+                for (e = 0; e < N; e = e + 1) begin
+                    bank_sel = bank_sel | ({BANK_W{pick[e]}} & q_bank[e*BANK_W+:BANK_W]);
+                    key_sel = key_sel | ({KEY_W{pick[e]}} & key[e*KEY_W+:KEY_W]);
+                end
+            end
+            assign row_bank[r*BANK_W+:BANK_W] = bank_sel;
+            assign row_key[r*KEY_W+:KEY_W] = key_sel;
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------ rank hit flags
+    generate
+        for (r = 0; r < NUM_RANKS; r = r + 1) begin : g_rank_hit
+            wire [N-1:0] in_rank = (r == 0) ? ~on_rank1 : on_rank1;
+            assign rank_hit[r] = |(q_valid & q_hit & in_rank);
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------ next state
+    integer j;
+    always @* begin
+        for (j = 0; j < N; j = j + 1) begin
+            // Wait counter: cleared while the entry is free and when its last command issues.
+            if (!q_valid[j] || done_bus[j]) begin
+                age_next[j*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+            end else if (age_tick && (age_reg[j*AGE_W+:AGE_W] != AGE_MAX)) begin
+                age_next[j*AGE_W+:AGE_W] = age_reg[j*AGE_W+:AGE_W] + 5'd1;
+            end else begin
+                age_next[j*AGE_W+:AGE_W] = age_reg[j*AGE_W+:AGE_W];
+            end
+            // Row miss: the entry was seen without a row hit since it was allocated or since
+            // its previous column command.
+            miss_next[j] = q_valid[j] && !on_bus[j] && (miss_reg[j] || !q_hit[j]);
+        end
+    end
+
+    // ------------------------------------------------------------------ registers
+    always @(posedge clk) begin
+        if (rst) begin
+            age_reg    <= {(N * AGE_W) {1'b0}};
+            miss_reg   <= {N{1'b0}};
+            vhit_d_reg <= {N{1'b0}};
+            c_rdy      <= {N{1'b0}};
+            c_h1       <= {N{1'b0}};
+            c_h2       <= {N{1'b0}};
+            rw_valid   <= {NUM_RANKS{1'b0}};
+        end else begin
+            age_reg    <= age_next;
+            miss_reg   <= miss_next;
+            vhit_d_reg <= e_vhit;
+            c_rdy      <= col_next;
+            c_h1       <= mode_inorder ? head1 : {N{1'b0}};
+            c_h2       <= mode_inorder ? head2 : {N{1'b0}};
+            rw_valid   <= row_any;
+        end
+    end
+
+    // Payload of the column candidates: loaded for a candidate, meaningless otherwise.
+    always @(posedge clk) begin : p_col_payload
+        integer m;
+        for (m = 0; m < N; m = m + 1) begin
+            if (col_next[m]) begin
+                c_urg[m]              <= urg_n[m];
+                c_aged[m]             <= aged_n[m];
+                c_rd[m]               <= dir_rd[m];
+                c_ap[m]               <= ap_next[m];
+                c_ph[m*PH_W+:PH_W]    <= ph_next[m*PH_W+:PH_W];
+            end
+        end
+    end
+
+    // Payload of the row candidates.
+    always @(posedge clk) begin : p_row_payload
+        integer m;
+        for (m = 0; m < NUM_RANKS; m = m + 1) begin
+            if (row_any[m]) begin
+                rw_key[m*KEY_W+:KEY_W]    <= row_key[m*KEY_W+:KEY_W];
+                rw_bank[m*BANK_W+:BANK_W] <= row_bank[m*BANK_W+:BANK_W];
+                rw_idx[m*IDX_W+:IDX_W]    <= row_idx[m*IDX_W+:IDX_W];
+            end
+        end
+    end
+
+    assign c_miss = miss_reg;
+
+endmodule

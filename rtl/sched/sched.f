@@ -1,0 +1,12 @@
++incdir+rtl/sched
+rtl/sched/fl_sched.v
+rtl/sched/fl_sched_queue.v
+rtl/sched/fl_sched_bsum.v
+rtl/sched/fl_sched_cnt3.v
+rtl/sched/fl_sched_maint.v
+rtl/sched/fl_sched_rcmd.v
+rtl/sched/fl_sched_colpick.v
+rtl/sched/fl_sched_colq.v
+rtl/sched/fl_sched_rowpick.v
+rtl/sched/fl_sched_hist.v
+rtl/sched/fl_sched_oldest.v
