@@ -1,0 +1,157 @@
+// fl_bank_machine: state and timing counters of one DRAM bank (BANK_IDX = {rank, bg, ba}).
+//
+// State: open flag and open row, from the command bus: ACT opens; PRE, PREA of the rank and a
+// column command with auto-precharge (RDA/WRA) close (closed from the column command on).
+// Counters (fl_bank_timer), in DRAM clocks:
+//   column (RD/WR): ACT + tRCD
+//   PRE:            ACT + tRAS, RD + tRTP, WR + CWL + BL/2 + tWR
+//   ACT:            ACT + tRC, PRE/PREA + tRP
+//   PRE + tRP:      the PRE bounds above plus tRP
+// The internal precharge of RDA/WRA is at RD + tRTP or WR + CWL + BL/2 + tWR; the scheduler
+// sets auto-precharge only where that is a legal PRE (not before ACT + tRAS), so the bank's
+// earliest legal PRE once the column command is counted bounds it from above, and the fourth
+// counter (that bound plus tRP) is the earliest ACT after it. ACT readiness takes the later of
+// the ACT and the PRE + tRP counters; for a bank closed by an explicit PRE the second is never
+// the later one (that PRE came after its own bound), so no flag is needed.
+// Latency: state and counters registered; the codes and open_next are combinational and
+// include the current cycle's commands, for the readiness registers of fl_bank.
+`include "fl_defs.vh"
+module fl_bank_machine #(
+    parameter integer BANK_W   = 5,
+    parameter integer ROW_W    = 16,
+    parameter integer CNT_W    = 16,
+    parameter integer BANK_IDX = 0
+) (
+    input  wire                      clk,
+    input  wire                      rst,
+    // Command bus (registered in fl_sched)
+    input  wire                      cmd_col_valid,
+    input  wire                      cmd_col_ap,
+    input  wire [        BANK_W-1:0] cmd_col_bank,
+    input  wire                      cmd_row_valid,
+    input  wire [`FL_ROW_TYPE_W-1:0] cmd_row_type,
+    input  wire [        BANK_W-1:0] cmd_row_bank,
+    input  wire [         ROW_W-1:0] cmd_row_row,
+    // Candidates of the current cycle (value p + d and its readiness code)
+    input  wire [         CNT_W-1:0] cand_rcd_value,
+    input  wire [               2:0] cand_rcd_code,
+    input  wire [         CNT_W-1:0] cand_ras_value,
+    input  wire [               2:0] cand_ras_code,
+    input  wire [         CNT_W-1:0] cand_row_act_value,
+    input  wire [               2:0] cand_row_act_code,
+    input  wire [         CNT_W-1:0] cand_col_pre_value,
+    input  wire [               2:0] cand_col_pre_code,
+    input  wire [         CNT_W-1:0] cand_ras_rp_value,
+    input  wire [               2:0] cand_ras_rp_code,
+    input  wire [         CNT_W-1:0] cand_col_pre_rp_value,
+    input  wire [               2:0] cand_col_pre_rp_code,
+    // Bank state
+    output wire                      bank_open,
+    output wire [         ROW_W-1:0] bank_row,
+    output wire                      open_next,
+    // Readiness codes for an issue two cycles later
+    output wire [               2:0] col_code,
+    output wire [               2:0] pre_code,
+    output wire [               2:0] act_code
+);
+
+    localparam integer CODE_W = 3;
+    localparam [BANK_W-1:0] MY_BANK = BANK_IDX[BANK_W-1:0];
+    localparam MY_RANK = MY_BANK[BANK_W-1];
+
+    // ------------------------------------------------------------------ command decode
+    wire row_bank_hit = cmd_row_valid && (cmd_row_bank == MY_BANK);
+    wire row_rank_hit = cmd_row_valid && (cmd_row_bank[BANK_W-1] == MY_RANK);
+    wire row_act = row_bank_hit && (cmd_row_type == `FL_ROW_ACT);
+    wire row_pre = row_bank_hit && (cmd_row_type == `FL_ROW_PRE);
+    wire row_prea = row_rank_hit && (cmd_row_type == `FL_ROW_PREA);
+    wire col_hit = cmd_col_valid && (cmd_col_bank == MY_BANK);
+    wire col_ap = col_hit && cmd_col_ap;
+
+    // ------------------------------------------------------------------ open state and row
+    reg open_reg;
+    reg open_c;
+    reg [ROW_W-1:0] row_reg;
+
+    always @* begin
+        open_c = open_reg;
+        if (row_act) begin
+            open_c = 1'b1;
+        end else if (row_pre || row_prea || col_ap) begin
+            open_c = 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            open_reg <= 1'b0;
+        end else begin
+            open_reg <= open_c;
+        end
+    end
+
+    // The open row is data: meaningful only while the bank is open.
+    always @(posedge clk) begin
+        if (row_act) begin
+            row_reg <= cmd_row_row;
+        end
+    end
+
+    // ------------------------------------------------------------------ timing counters
+    wire [CODE_W-1:0] act_rc_code;
+    wire [CODE_W-1:0] act_ap_code;
+
+    fl_bank_timer #(
+        .CNT_W     (CNT_W),
+        .NCAND     (1)
+    ) u_col_timer (
+        .clk       (clk),
+        .rst       (rst),
+        .cand_load (row_act),
+        .cand_value(cand_rcd_value),
+        .cand_code (cand_rcd_code),
+        .code_next (col_code)
+    );
+
+    fl_bank_timer #(
+        .CNT_W     (CNT_W),
+        .NCAND     (2)
+    ) u_pre_timer (
+        .clk       (clk),
+        .rst       (rst),
+        .cand_load ({col_hit, row_act}),
+        .cand_value({cand_col_pre_value, cand_ras_value}),
+        .cand_code ({cand_col_pre_code, cand_ras_code}),
+        .code_next (pre_code)
+    );
+
+    fl_bank_timer #(
+        .CNT_W     (CNT_W),
+        .NCAND     (1)
+    ) u_act_timer (
+        .clk       (clk),
+        .rst       (rst),
+        .cand_load (row_act || row_pre || row_prea),
+        .cand_value(cand_row_act_value),
+        .cand_code (cand_row_act_code),
+        .code_next (act_rc_code)
+    );
+
+    fl_bank_timer #(
+        .CNT_W     (CNT_W),
+        .NCAND     (2)
+    ) u_pre_rp_timer (
+        .clk       (clk),
+        .rst       (rst),
+        .cand_load ({col_hit, row_act}),
+        .cand_value({cand_col_pre_rp_value, cand_ras_rp_value}),
+        .cand_code ({cand_col_pre_rp_code, cand_ras_rp_code}),
+        .code_next (act_ap_code)
+    );
+
+    assign act_code  = (act_ap_code > act_rc_code) ? act_ap_code : act_rc_code;
+    assign bank_open = open_reg;
+    assign bank_row  = row_reg;
+    assign open_next = open_c;
+
+endmodule

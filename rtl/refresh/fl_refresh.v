@@ -1,0 +1,223 @@
+// fl_refresh: per-rank all-bank refresh and ZQ calibration requests.
+//
+// Per rank a tREFI interval timer in DRAM clocks (four per core cycle, remainder kept so that
+// the intervals do not drift) runs while initialization is done, refresh is enabled and the
+// rank is not in self-refresh; it (re)starts from zero when it starts running (init_done rise,
+// CTRL.ref_en rise, self-refresh exit), rank 1 half an interval ahead of rank 0 so that the two
+// ranks' refreshes do not coincide. Each expiry adds one pending refresh; each REF of the rank
+// on the command bus removes one. ref_req: a refresh is pending (the scheduler places it in an
+// idle slot). ref_force: the pending count reached the postponement limit P (REF.postpone_max,
+// values above 8 taken as 8); it stays set until every pending refresh is done. With P = 0 a
+// refresh is due at the start of each interval (pending starts at one), so that it is done
+// before the interval ends: the deadline "REFs since T0 >= floor((T - T0) / tREFI) - P" holds
+// for every P as long as a forced refresh takes less than one tREFI.
+// ZQ: after REF.zq_interval refreshes of the rank (0 or 1: every refresh) zq_req rises when
+// CTRL.zq_en; a ZQCS or ZQCL of the rank on the bus clears it.
+// Latency: all outputs registered; a REF in cycle t lowers ref_req (pending 0) in cycle t+1.
+// ev_refresh pulses one cycle after each REF on the bus.
+`include "fl_defs.vh"
+module fl_refresh #(
+    parameter integer NUM_RANKS = 2
+) (
+    input  wire                      clk,
+    input  wire                      rst,
+    // ---------------------------------------------------------------- configuration
+    // Only tREFI is used from the timing set.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [        `FL_TM_W-1:0] cfg_timing,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                      cfg_ref_en,
+    input  wire [               3:0] cfg_ref_postpone_max,
+    input  wire                      cfg_zq_en,
+    input  wire [              15:0] cfg_zq_interval,
+    // ---------------------------------------------------------------- state
+    input  wire                      init_done,
+    input  wire [     NUM_RANKS-1:0] rank_sr,
+    // ---------------------------------------------------------------- command bus (row slot)
+    input  wire                      cmd_row_valid,
+    input  wire [`FL_ROW_TYPE_W-1:0] cmd_row_type,
+    input  wire                      cmd_row_rank,
+    // ---------------------------------------------------------------- requests and status
+    output wire [     NUM_RANKS-1:0] ref_req,
+    output wire [     NUM_RANKS-1:0] ref_force,
+    output wire [     NUM_RANKS-1:0] zq_req,
+    output wire [   NUM_RANKS*4-1:0] ref_pending,
+    output wire                      ev_refresh
+);
+
+    localparam integer FW = `FL_TM_FW;
+    localparam integer ACC_W = FW + 1;
+    localparam integer PEND_W = 4;
+    localparam [PEND_W-1:0] PEND_MAX = 4'd15;
+    localparam [PEND_W-1:0] PEND_ONE = 4'd1;
+    localparam [3:0] POSTPONE_LIMIT = 4'd8;
+    localparam [FW-1:0] REFI_MIN = 16'd4;
+    localparam [ACC_W-1:0] ACC_STEP = 17'd4;
+    localparam [ACC_W-1:0] ZQ_ONE = 17'd1;
+
+    initial begin
+        if ((NUM_RANKS < 1) || (NUM_RANKS > 2)) begin
+            $error("fl_refresh: NUM_RANKS must be 1 or 2 (%m)");
+            $finish;
+        end
+    end
+
+    // ------------------------------------------------------------------ configuration
+    // The interval is at least one core cycle: at most one expiry per cycle. Registered once;
+    // the timing set changes only with every rank in self-refresh or before initialization.
+    wire [FW-1:0] t_refi = cfg_timing[`FL_TM(`FL_T_REFI)];
+    reg  [FW-1:0] refi_reg;
+    reg  [PEND_W-1:0] force_at_reg;
+    reg  [PEND_W-1:0] start_pend_reg;
+
+    always @(posedge clk) begin
+        refi_reg <= (t_refi < REFI_MIN) ? REFI_MIN : t_refi;
+    end
+
+    // Forced from P pending refreshes on (P limited to 8); with P = 0 from the first one.
+    always @(posedge clk) begin
+        if (cfg_ref_postpone_max > POSTPONE_LIMIT) begin
+            force_at_reg <= POSTPONE_LIMIT;
+        end else if (cfg_ref_postpone_max == 4'd0) begin
+            force_at_reg <= PEND_ONE;
+        end else begin
+            force_at_reg <= cfg_ref_postpone_max;
+        end
+        start_pend_reg <= (cfg_ref_postpone_max == 4'd0) ? PEND_ONE : {PEND_W{1'b0}};
+    end
+
+    // ------------------------------------------------------------------ command decode
+    wire bus_ref = cmd_row_valid && (cmd_row_type == `FL_ROW_REF);
+    wire bus_zq = cmd_row_valid &&
+        ((cmd_row_type == `FL_ROW_ZQCS) || (cmd_row_type == `FL_ROW_ZQCL));
+
+    reg ev_refresh_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            ev_refresh_reg <= 1'b0;
+        end else begin
+            ev_refresh_reg <= bus_ref;
+        end
+    end
+
+    assign ev_refresh = ev_refresh_reg;
+
+    // ------------------------------------------------------------------ per rank
+    genvar gr;
+    generate
+        for (gr = 0; gr < NUM_RANKS; gr = gr + 1) begin : g_rank
+            localparam integer RANK_IDX = gr;
+            wire ref_hit = bus_ref && (cmd_row_rank == RANK_IDX[0]);
+            wire zq_hit = bus_zq && (cmd_row_rank == RANK_IDX[0]);
+            wire run_c = init_done && cfg_ref_en && !rank_sr[gr];
+            // Stagger: rank 1 starts half an interval in.
+            wire [ACC_W-1:0] acc_start = (RANK_IDX == 1) ?
+                {2'b00, refi_reg[FW-1:1]} : {ACC_W{1'b0}};
+
+            reg run_reg;
+            reg [ACC_W-1:0] acc_reg;
+            reg [ACC_W-1:0] acc_next;
+            reg expire;
+            reg [PEND_W-1:0] pend_reg;
+            reg [PEND_W-1:0] pend_next;
+            reg force_reg;
+            reg force_next;
+            reg req_reg;
+            reg [FW-1:0] zq_cnt_reg;
+            reg [FW-1:0] zq_cnt_next;
+            reg zq_req_reg;
+            reg zq_req_next;
+
+            wire start = run_c && !run_reg;
+            wire [ACC_W-1:0] acc_plus = acc_reg + ACC_STEP;
+
+            // Interval timer: expires when a whole tREFI has passed, keeps the remainder.
+            always @* begin
+                expire   = 1'b0;
+                acc_next = acc_plus;
+                if (!run_c) begin
+                    acc_next = {ACC_W{1'b0}};
+                end else if (start) begin
+                    acc_next = acc_start;
+                end else if (acc_plus >= {1'b0, refi_reg}) begin
+                    expire   = 1'b1;
+                    acc_next = acc_plus - {1'b0, refi_reg};
+                end
+            end
+
+            // Pending refreshes: one per expiry, minus one per REF, saturating.
+            always @* begin
+                pend_next = pend_reg;
+                if (!run_c) begin
+                    pend_next = {PEND_W{1'b0}};
+                end else if (start) begin
+                    pend_next = start_pend_reg;
+                end else if (expire && !ref_hit) begin
+                    if (pend_reg != PEND_MAX) begin
+                        pend_next = pend_reg + PEND_ONE;
+                    end
+                end else if (ref_hit && !expire) begin
+                    if (pend_reg != {PEND_W{1'b0}}) begin
+                        pend_next = pend_reg - PEND_ONE;
+                    end
+                end
+            end
+
+            // Forced catch-up: from the limit on until nothing is pending.
+            always @* begin
+                force_next = force_reg;
+                if (pend_next == {PEND_W{1'b0}}) begin
+                    force_next = 1'b0;
+                end else if (pend_next >= force_at_reg) begin
+                    force_next = 1'b1;
+                end
+            end
+
+            // ZQCS request after the programmed number of refreshes.
+            always @* begin
+                zq_cnt_next = zq_cnt_reg;
+                zq_req_next = zq_req_reg;
+                if (!init_done || !cfg_zq_en) begin
+                    zq_cnt_next = {FW{1'b0}};
+                    zq_req_next = 1'b0;
+                end else if (zq_hit) begin
+                    zq_req_next = 1'b0;
+                end else if (ref_hit) begin
+                    if (({1'b0, zq_cnt_reg} + ZQ_ONE) >= {1'b0, cfg_zq_interval}) begin
+                        zq_cnt_next = {FW{1'b0}};
+                        zq_req_next = 1'b1;
+                    end else begin
+                        zq_cnt_next = zq_cnt_reg + 16'd1;
+                    end
+                end
+            end
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    run_reg    <= 1'b0;
+                    acc_reg    <= {ACC_W{1'b0}};
+                    pend_reg   <= {PEND_W{1'b0}};
+                    force_reg  <= 1'b0;
+                    req_reg    <= 1'b0;
+                    zq_cnt_reg <= {FW{1'b0}};
+                    zq_req_reg <= 1'b0;
+                end else begin
+                    run_reg    <= run_c;
+                    acc_reg    <= acc_next;
+                    pend_reg   <= pend_next;
+                    force_reg  <= force_next;
+                    req_reg    <= pend_next != {PEND_W{1'b0}};
+                    zq_cnt_reg <= zq_cnt_next;
+                    zq_req_reg <= zq_req_next;
+                end
+            end
+
+            assign ref_req[gr]              = req_reg;
+            assign ref_force[gr]            = force_reg;
+            assign zq_req[gr]               = zq_req_reg;
+            assign ref_pending[gr*4+:4]     = pend_reg;
+        end
+    endgenerate
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/refresh/fl_refresh.v
