@@ -1,0 +1,364 @@
+// fl_dfi_cmd: DFI command group of the DFI datapath. Encodes the command bus (one column and
+// one row-slot command per cycle, on their phases) into the DDR4 pins of the four DFI phases,
+// keeps CKE per rank, drives dfi_reset_n and the write ODT window.
+// Latency: one register stage; a command on the bus in cycle c is on dfi_*_pN in cycle c+1
+// (DRAM clock 4(c+1)+N). CKE follows init_cke before init_done; after it, CKE of a rank goes
+// low from the phase of an SRE or PDE and high from the phase of an SRX or PDX, and keeps its
+// value on every later phase. ODT of rank r is high on DRAM clocks T+CWL-2 .. T+CWL+5 of a WR
+// at clock T to rank r (the window may span cycles; CWL is limited to 2..CWL_MAX).
+// Handshakes: none (the command bus has no back-pressure). Phase buses are flattened, phase k
+// at [k*W +: W]. A phase without a command has every chip select high (deselect).
+`include "fl_defs.vh"
+
+module fl_dfi_cmd #(
+    parameter integer NUM_RANKS = 2,
+    parameter integer BANK_W    = 5,
+    parameter integer BG_W      = 2,
+    parameter integer BA_W      = 2,
+    parameter integer COL_W     = 10
+) (
+    input  wire                                clk,
+    input  wire                                rst,
+    // Configuration
+    input  wire [                       15:0] cfg_cwl,        // CAS write latency, nCK
+    // Initialization sequencer
+    input  wire                                init_done,
+    input  wire                                init_reset_n,
+    input  wire [              NUM_RANKS-1:0] init_cke,
+    // Command bus: column slot
+    input  wire                                cmd_col_valid,
+    input  wire                                cmd_col_write,
+    input  wire                                cmd_col_ap,
+    input  wire [                 BANK_W-1:0] cmd_col_bank,
+    input  wire [                  COL_W-1:0] cmd_col_col,
+    input  wire [         `FL_PHASE_W-1:0] cmd_col_phase,
+    // Command bus: row slot
+    input  wire                                cmd_row_valid,
+    input  wire [      `FL_ROW_TYPE_W-1:0] cmd_row_type,
+    input  wire [                 BANK_W-1:0] cmd_row_bank,
+    input  wire [      `FL_DFI_ADDR_W-1:0] cmd_row_addr,
+    input  wire [         `FL_PHASE_W-1:0] cmd_row_phase,
+    // DFI command group, phase k at [k*W +: W]
+    output wire [`FL_PHASES*`FL_DFI_ADDR_W-1:0] dfi_address,
+    output wire [            `FL_PHASES*BA_W-1:0] dfi_bank,
+    output wire [            `FL_PHASES*BG_W-1:0] dfi_bg,
+    output wire [                 `FL_PHASES-1:0] dfi_act_n,
+    output wire [       `FL_PHASES*NUM_RANKS-1:0] dfi_cs_n,
+    output wire [       `FL_PHASES*NUM_RANKS-1:0] dfi_cke,
+    output wire [       `FL_PHASES*NUM_RANKS-1:0] dfi_odt,
+    output wire [                 `FL_PHASES-1:0] dfi_reset_n,
+    // Status: no ODT window pending
+    output wire                                odt_idle
+);
+
+    localparam integer NPH     = `FL_PHASES;
+    localparam integer AW      = `FL_DFI_ADDR_W;
+    // ODT window: 8 DRAM clocks starting CWL-2 after the WR.
+    localparam integer ODT_LEN = 8;
+    localparam integer CWL_MIN = 2;
+    localparam integer CWL_MAX = 31;
+    // Schedule bits: latest window end is phase 3 + CWL_MAX - 2 + ODT_LEN - 1, rounded up to a
+    // whole number of cycles.
+    localparam integer ODT_SPAN = ((3 + CWL_MAX - CWL_MIN + ODT_LEN + NPH - 1) / NPH) * NPH;
+    localparam integer SW       = 6;  // width of a DRAM-clock offset inside the schedule
+
+    localparam [15:0] CWL_MIN_V = CWL_MIN[15:0];
+    localparam [15:0] CWL_MAX_V = CWL_MAX[15:0];
+    localparam [SW-1:0] ODT_LEN_V = ODT_LEN[SW-1:0];
+
+    initial begin
+        if (NUM_RANKS < 1 || NUM_RANKS > 2) begin
+            $error("fl_dfi_cmd: NUM_RANKS must be 1 or 2 (%m)");
+            $finish;
+        end
+        if (BANK_W != 1 + BG_W + BA_W) begin
+            $error("fl_dfi_cmd: BANK_W must be 1 + BG_W + BA_W (%m)");
+            $finish;
+        end
+        if (COL_W < 3 || COL_W > 10) begin
+            $error("fl_dfi_cmd: COL_W must be 3..10 (A9..A0) (%m)");
+            $finish;
+        end
+        if (ODT_SPAN >= (1 << SW)) begin
+            $error("fl_dfi_cmd: ODT schedule offset does not fit (%m)");
+            $finish;
+        end
+    end
+
+    // Fields of the {rank, bg, ba} bank index.
+    wire [ BA_W-1:0] col_ba;
+    wire [ BG_W-1:0] col_bg;
+    wire             col_rank;
+    wire [ BA_W-1:0] row_ba;
+    wire [ BG_W-1:0] row_bg;
+    wire             row_rank;
+
+    assign col_ba   = cmd_col_bank[BA_W-1:0];
+    assign col_bg   = cmd_col_bank[BA_W+:BG_W];
+    assign col_rank = cmd_col_bank[BANK_W-1];
+    assign row_ba   = cmd_row_bank[BA_W-1:0];
+    assign row_bg   = cmd_row_bank[BA_W+:BG_W];
+    assign row_rank = cmd_row_bank[BANK_W-1];
+
+    // Chip select of a rank (a one-rank build always selects rank 0).
+    function [NUM_RANKS-1:0] rank_sel;
+        input rank;
+        begin
+            rank_sel = {NUM_RANKS{1'b0}};
+            if (NUM_RANKS > 1) begin
+                rank_sel[NUM_RANKS-1] = rank;
+                rank_sel[0]           = !rank;
+            end else begin
+                rank_sel[0] = 1'b1;
+            end
+        end
+    endfunction
+
+    // ---------------------------------------------------------------- column command word
+    reg [AW-1:0] col_addr;
+
+    always @* begin
+        col_addr                  = {AW{1'b0}};
+        col_addr[COL_W-1:0]       = cmd_col_col;
+        col_addr[`FL_A_AP]        = cmd_col_ap;
+        col_addr[`FL_A_BC_N]      = 1'b1;  // BL8 on the fly
+        col_addr[`FL_A_RAS_N]     = 1'b1;
+        col_addr[`FL_A_CAS_N]     = 1'b0;
+        col_addr[`FL_A_WE_N]      = !cmd_col_write;
+    end
+
+    // ---------------------------------------------------------------- row-slot command word
+    // row_cs: the command selects its rank (deselect for SRX, PDE, PDX); row_used: the command
+    // occupies its phase; row_cke_low / row_cke_high: CKE change of the rank.
+    reg [AW-1:0] row_addr;
+    reg          row_act;
+    reg          row_cs;
+    reg          row_used;
+    reg          row_cke_low;
+    reg          row_cke_high;
+
+    always @* begin
+        row_addr             = {AW{1'b0}};
+        row_addr[`FL_A_RAS_N] = 1'b1;
+        row_addr[`FL_A_CAS_N] = 1'b1;
+        row_addr[`FL_A_WE_N]  = 1'b1;
+        row_act              = 1'b0;
+        row_cs               = 1'b0;
+        row_used             = cmd_row_valid;
+        row_cke_low          = 1'b0;
+        row_cke_high         = 1'b0;
+        case (cmd_row_type)
+            `FL_ROW_ACT: begin
+                row_addr = cmd_row_addr;
+                row_act  = 1'b1;
+                row_cs   = 1'b1;
+            end
+            `FL_ROW_PRE, `FL_ROW_PREA: begin
+                row_addr[`FL_A_RAS_N] = 1'b0;
+                row_addr[`FL_A_WE_N]  = 1'b0;
+                row_addr[`FL_A_AP]    = cmd_row_type == `FL_ROW_PREA;
+                row_cs                = 1'b1;
+            end
+            `FL_ROW_REF, `FL_ROW_SRE: begin
+                row_addr[`FL_A_RAS_N] = 1'b0;
+                row_addr[`FL_A_CAS_N] = 1'b0;
+                row_cs                = 1'b1;
+                row_cke_low           = cmd_row_type == `FL_ROW_SRE;
+            end
+            `FL_ROW_MRS: begin
+                // MR value on A17 and A13..A0; A16..A14 carry the MRS command (L L L).
+                row_addr              = cmd_row_addr;
+                row_addr[`FL_A_RAS_N] = 1'b0;
+                row_addr[`FL_A_CAS_N] = 1'b0;
+                row_addr[`FL_A_WE_N]  = 1'b0;
+                row_cs                = 1'b1;
+            end
+            `FL_ROW_ZQCS, `FL_ROW_ZQCL: begin
+                row_addr[`FL_A_WE_N] = 1'b0;
+                row_addr[`FL_A_AP]   = cmd_row_type == `FL_ROW_ZQCL;
+                row_cs               = 1'b1;
+            end
+            `FL_ROW_SRX, `FL_ROW_PDX: begin
+                row_cke_high = 1'b1;
+            end
+            `FL_ROW_PDE: begin
+                row_cke_low = 1'b1;
+            end
+            default: begin
+                row_used = 1'b0;
+            end
+        endcase
+    end
+
+    // ---------------------------------------------------------------- phase placement
+    // At most one column and one row-slot command per cycle, on different phases; should both
+    // name one phase, the column command takes it.
+    reg [NPH*AW-1:0]        addr_next;
+    reg [NPH*BA_W-1:0]      bank_next;
+    reg [NPH*BG_W-1:0]      bg_next;
+    reg [NPH-1:0]           act_n_next;
+    reg [NPH*NUM_RANKS-1:0] cs_n_next;
+    reg [NPH-1:0]           ph_load;
+    reg [NPH-1:0]           ph_row;
+    integer                 k;
+
+    always @* begin
+        addr_next  = {NPH * AW{1'b0}};
+        bank_next  = {NPH * BA_W{1'b0}};
+        bg_next    = {NPH * BG_W{1'b0}};
+        act_n_next = {NPH{1'b1}};
+        cs_n_next  = {NPH * NUM_RANKS{1'b1}};
+        ph_load    = {NPH{1'b0}};
+        ph_row     = {NPH{1'b0}};
+        for (k = 0; k < NPH; k = k + 1) begin
+            if (cmd_col_valid && (cmd_col_phase == k[`FL_PHASE_W-1:0])) begin
+                ph_load[k]                      = 1'b1;
+                addr_next[k*AW+:AW]             = col_addr;
+                bank_next[k*BA_W+:BA_W]         = col_ba;
+                bg_next[k*BG_W+:BG_W]           = col_bg;
+                cs_n_next[k*NUM_RANKS+:NUM_RANKS] = ~rank_sel(col_rank);
+            end else if (row_used && (cmd_row_phase == k[`FL_PHASE_W-1:0])) begin
+                ph_load[k]              = 1'b1;
+                ph_row[k]               = 1'b1;
+                addr_next[k*AW+:AW]     = row_addr;
+                bank_next[k*BA_W+:BA_W] = row_ba;
+                bg_next[k*BG_W+:BG_W]   = row_bg;
+                act_n_next[k]           = !row_act;
+                if (row_cs) begin
+                    cs_n_next[k*NUM_RANKS+:NUM_RANKS] = ~rank_sel(row_rank);
+                end
+            end
+        end
+    end
+
+    // ---------------------------------------------------------------- CKE per rank
+    reg  [    NUM_RANKS-1:0] cke_reg;  // CKE after the last phase of the previous cycle
+    reg  [    NUM_RANKS-1:0] cke_run;
+    reg  [NPH*NUM_RANKS-1:0] cke_next;
+    wire [    NUM_RANKS-1:0] row_rank_sel;
+    integer                  kc;
+
+    assign row_rank_sel = rank_sel(row_rank);
+
+    always @* begin
+        cke_run  = cke_reg;
+        cke_next = {NPH * NUM_RANKS{1'b0}};
+        for (kc = 0; kc < NPH; kc = kc + 1) begin
+            if (ph_row[kc] && row_cke_low) begin
+                cke_run = cke_run & ~row_rank_sel;
+            end
+            if (ph_row[kc] && row_cke_high) begin
+                cke_run = cke_run | row_rank_sel;
+            end
+            cke_next[kc*NUM_RANKS+:NUM_RANKS] = init_done ? cke_run : init_cke;
+        end
+        if (!init_done) begin
+            cke_run = init_cke;
+        end
+    end
+
+    // ---------------------------------------------------------------- ODT schedule
+    // odt_sched_reg[r*ODT_SPAN + i]: ODT of rank r on DRAM clock 4(c+1)+i, c the current cycle.
+    reg  [NUM_RANKS*ODT_SPAN-1:0] odt_sched_reg;
+    reg  [NUM_RANKS*ODT_SPAN-1:0] odt_sched_next;
+    reg  [NUM_RANKS*ODT_SPAN-1:0] odt_all;
+    reg  [   NPH*NUM_RANKS-1:0] odt_next;
+    reg  [              SW-1:0] cwl_lim;
+    wire [              SW-1:0] odt_start;
+    wire [       NUM_RANKS-1:0] odt_rank;
+    integer                     r;
+    integer                     i;
+
+    always @* begin
+        cwl_lim = cfg_cwl[SW-1:0];
+        if (cfg_cwl < CWL_MIN_V) begin
+            cwl_lim = CWL_MIN_V[SW-1:0];
+        end else if (cfg_cwl > CWL_MAX_V) begin
+            cwl_lim = CWL_MAX_V[SW-1:0];
+        end
+    end
+
+    assign odt_start = {{(SW - `FL_PHASE_W) {1'b0}}, cmd_col_phase} + cwl_lim -
+        CWL_MIN_V[SW-1:0];
+    assign odt_rank  = (cmd_col_valid && cmd_col_write) ? rank_sel(col_rank) :
+        {NUM_RANKS{1'b0}};
+
+    always @* begin
+        odt_all = odt_sched_reg;
+        for (r = 0; r < NUM_RANKS; r = r + 1) begin
+            for (i = 0; i < ODT_SPAN; i = i + 1) begin
+                if (odt_rank[r] && (i[SW-1:0] >= odt_start) &&
+                    (i[SW-1:0] < odt_start + ODT_LEN_V)) begin
+                    odt_all[r*ODT_SPAN+i] = 1'b1;
+                end
+            end
+        end
+    end
+
+    always @* begin
+        odt_next       = {NPH * NUM_RANKS{1'b0}};
+        odt_sched_next = {NUM_RANKS * ODT_SPAN{1'b0}};
+        for (r = 0; r < NUM_RANKS; r = r + 1) begin
+            for (i = 0; i < NPH; i = i + 1) begin
+                odt_next[i*NUM_RANKS+r] = odt_all[r*ODT_SPAN+i];
+            end
+            odt_sched_next[r*ODT_SPAN+:ODT_SPAN] = {{NPH{1'b0}},
+                odt_all[r*ODT_SPAN+NPH+:ODT_SPAN-NPH]};
+        end
+    end
+
+    // ---------------------------------------------------------------- registers
+    reg [NPH*AW-1:0]        addr_reg;
+    reg [NPH*BA_W-1:0]      bank_reg;
+    reg [NPH*BG_W-1:0]      bg_reg;
+    reg [NPH-1:0]           act_n_reg;
+    reg [NPH*NUM_RANKS-1:0] cs_n_reg;
+    reg [NPH*NUM_RANKS-1:0] cke_out_reg;
+    reg [NPH*NUM_RANKS-1:0] odt_reg;
+    reg [NPH-1:0]           reset_n_reg;
+    integer                 kr;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            act_n_reg     <= {NPH{1'b1}};
+            cs_n_reg      <= {NPH * NUM_RANKS{1'b1}};
+            cke_reg       <= {NUM_RANKS{1'b0}};
+            cke_out_reg   <= {NPH * NUM_RANKS{1'b0}};
+            odt_reg       <= {NPH * NUM_RANKS{1'b0}};
+            odt_sched_reg <= {NUM_RANKS * ODT_SPAN{1'b0}};
+            reset_n_reg   <= {NPH{1'b0}};
+        end else begin
+            act_n_reg     <= act_n_next;
+            cs_n_reg      <= cs_n_next;
+            cke_reg       <= cke_run;
+            cke_out_reg   <= cke_next;
+            odt_reg       <= odt_next;
+            odt_sched_reg <= odt_sched_next;
+            reset_n_reg   <= {NPH{init_reset_n}};
+        end
+    end
+
+    // Address and bank pins load only on phases that carry a command (they are don't-care
+    // under deselect).
+    always @(posedge clk) begin
+        for (kr = 0; kr < NPH; kr = kr + 1) begin
+            if (ph_load[kr]) begin
+                addr_reg[kr*AW+:AW]     <= addr_next[kr*AW+:AW];
+                bank_reg[kr*BA_W+:BA_W] <= bank_next[kr*BA_W+:BA_W];
+                bg_reg[kr*BG_W+:BG_W]   <= bg_next[kr*BG_W+:BG_W];
+            end
+        end
+    end
+
+    assign dfi_address = addr_reg;
+    assign dfi_bank    = bank_reg;
+    assign dfi_bg      = bg_reg;
+    assign dfi_act_n   = act_n_reg;
+    assign dfi_cs_n    = cs_n_reg;
+    assign dfi_cke     = cke_out_reg;
+    assign dfi_odt     = odt_reg;
+    assign dfi_reset_n = reset_n_reg;
+    assign odt_idle    = (odt_sched_reg == {NUM_RANKS * ODT_SPAN{1'b0}}) &&
+        (odt_reg == {NPH * NUM_RANKS{1'b0}});
+
+endmodule

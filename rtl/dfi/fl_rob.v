@@ -1,0 +1,344 @@
+// fl_rob: read reorder buffer. DEPTH line entries, allocated at the arbiter's grant, completed
+// by DRAM read data (rd_*), by forwarded write-buffer data (fwd_*) or at allocation (DECERR,
+// zero data), and released in {requester, AXI ID} allocation order, one line per cycle.
+// Latency: a line released in cycle t is presented in cycle t+1 (rsp_valid). A stored line is
+// releasable from the cycle after its data is written; an arriving line (rd_valid in cycle t)
+// whose entry is the head of its ID is released in t itself, bypassing the RAM, so rd_valid to
+// rsp_valid is one cycle. Forwards pass through an 8-entry FIFO into the RAM in cycles without
+// an arriving DRAM line.
+// Handshakes: rob_alloc takes the offered entry (rob_alloc_valid, rob_alloc_idx, registered);
+// the grant (a_rd_valid) follows one cycle later with that index. rsp_valid[p] is a push with
+// no back-pressure: the ROB picks a line for requester p only while rsp_ready[p] is high, so
+// rsp_ready[p] in cycle t must guarantee room for the line presented in t and one more.
+// fwd_credit is high while the FIFO has room for every forward the buffer may have accepted
+// and not yet delivered (at most four cycles from acceptance to fwd_valid).
+// Structure: fl_rob_alloc (free list), fl_rob_order (per-ID linked lists), fl_rob_pick
+// (release pick), fl_ram_1r1w (line data), fl_fifo_sync (forward FIFO).
+module fl_rob #(
+    parameter integer DEPTH    = 64,
+    parameter integer NREQ     = 7,
+    parameter integer AXI_ID_W = 8,
+    parameter integer META_W   = 17,
+    parameter integer LINE_W   = 512
+) (
+    input  wire                          clk,
+    input  wire                          rst,
+    // ---------------------------------------------------------------- allocation (arbiter)
+    output wire                          rob_alloc_valid,
+    output wire [     $clog2(DEPTH)-1:0] rob_alloc_idx,
+    input  wire                          rob_alloc,
+    input  wire                          a_rd_valid,
+    input  wire [      $clog2(NREQ)-1:0] a_rd_req,
+    input  wire [          AXI_ID_W-1:0] a_rd_id,
+    input  wire [            META_W-1:0] a_rd_meta,
+    input  wire                          a_rd_decerr,
+    input  wire [     $clog2(DEPTH)-1:0] a_rd_rob_idx,
+    // ---------------------------------------------------------------- DRAM read data
+    input  wire                          rd_valid,
+    input  wire [     $clog2(DEPTH)-1:0] rd_rob_idx,
+    input  wire [            LINE_W-1:0] rd_data,
+    input  wire [                   7:0] rd_uerr,
+    input  wire                          rd_cerr,
+    // ---------------------------------------------------------------- forwarded data
+    input  wire                          fwd_valid,
+    input  wire [     $clog2(DEPTH)-1:0] fwd_rob_idx,
+    input  wire [            LINE_W-1:0] fwd_data,
+    output wire                          fwd_credit,
+    // ---------------------------------------------------------------- responses
+    output wire [              NREQ-1:0] rsp_valid,
+    input  wire [              NREQ-1:0] rsp_ready,
+    output wire [            LINE_W-1:0] rsp_data,
+    output wire [          AXI_ID_W-1:0] rsp_id,
+    output wire [            META_W-1:0] rsp_meta,
+    output wire [                   7:0] rsp_uerr,
+    output wire                          rsp_decerr,
+    output wire                          rsp_cerr,
+    // ---------------------------------------------------------------- status
+    output wire                          rob_empty
+);
+
+    localparam integer IDX_W      = $clog2(DEPTH);
+    localparam integer REQ_W      = $clog2(NREQ);
+    localparam integer KEY_W      = REQ_W + AXI_ID_W;
+    localparam integer WORDS      = 8;
+    // Forward FIFO: 8 lines; credit while at least 5 are free (one accepted this cycle plus
+    // up to four accepted in earlier cycles and not yet delivered).
+    localparam integer FWD_DEPTH  = 8;
+    localparam integer FWD_LAT    = 4;
+    localparam integer FWD_W      = IDX_W + LINE_W;
+    localparam integer FWD_LVL_W  = $clog2(FWD_DEPTH + 1);
+    localparam integer FWD_MAX_I  = FWD_DEPTH - FWD_LAT - 1;
+    localparam [FWD_LVL_W-1:0] FWD_LEVEL_MAX = FWD_MAX_I[FWD_LVL_W-1:0];
+
+    initial begin
+        if (DEPTH < 2 || DEPTH > 64 || (1 << IDX_W) != DEPTH) begin
+            $error("fl_rob: DEPTH must be a power of two in 2..64 (%m)");
+            $finish;
+        end
+        if (NREQ < 2 || NREQ > 16) begin
+            $error("fl_rob: NREQ must be 2..16 (%m)");
+            $finish;
+        end
+        if (AXI_ID_W < 1 || META_W < 1) begin
+            $error("fl_rob: AXI_ID_W and META_W must be at least 1 (%m)");
+            $finish;
+        end
+        if (LINE_W < WORDS || (LINE_W % WORDS) != 0) begin
+            $error("fl_rob: LINE_W must be a multiple of 8 (%m)");
+            $finish;
+        end
+    end
+
+    // ---------------------------------------------------------------- entry fields
+    // Written at allocation; the error flags are cleared there and set by the DRAM line.
+    reg  [   DEPTH*REQ_W-1:0] req_reg;
+    reg  [DEPTH*AXI_ID_W-1:0] id_reg;
+    reg  [  DEPTH*META_W-1:0] meta_reg;
+    reg  [         DEPTH-1:0] decerr_reg;
+    reg  [   DEPTH*WORDS-1:0] uerr_reg;
+    reg  [         DEPTH-1:0] cerr_reg;
+    wire [         DEPTH-1:0] alloc_oh;
+    wire [         DEPTH-1:0] rd_oh;
+    wire [         DEPTH-1:0] rd_store_oh;
+    integer                   e;
+
+    genvar ge;
+    generate
+        for (ge = 0; ge < DEPTH; ge = ge + 1) begin : g_dec
+            assign alloc_oh[ge] = a_rd_valid && (a_rd_rob_idx == ge[IDX_W-1:0]);
+            assign rd_oh[ge]    = rd_valid && (rd_rob_idx == ge[IDX_W-1:0]);
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        for (e = 0; e < DEPTH; e = e + 1) begin
+            if (alloc_oh[e]) begin
+                req_reg[e*REQ_W+:REQ_W]          <= a_rd_req;
+                id_reg[e*AXI_ID_W+:AXI_ID_W]     <= a_rd_id;
+                meta_reg[e*META_W+:META_W]       <= a_rd_meta;
+                decerr_reg[e]                    <= a_rd_decerr;
+                uerr_reg[e*WORDS+:WORDS]         <= {WORDS{1'b0}};
+                cerr_reg[e]                      <= 1'b0;
+            end else if (rd_store_oh[e]) begin
+                uerr_reg[e*WORDS+:WORDS]         <= rd_uerr;
+                cerr_reg[e]                      <= rd_cerr;
+            end
+        end
+    end
+
+    // ---------------------------------------------------------------- forward FIFO
+    // Drains into the line RAM in cycles without an arriving DRAM line (which has the write
+    // port every cycle it comes).
+    wire                 fwd_ready;
+    wire                 fwd_head_valid;
+    wire                 fwd_wr;
+    wire [    FWD_W-1:0] fwd_head;
+    wire [FWD_LVL_W-1:0] fwd_level;
+    wire [    IDX_W-1:0] fwd_head_idx;
+    wire [   LINE_W-1:0] fwd_head_data;
+    wire [    DEPTH-1:0] fwd_oh;
+
+    assign fwd_wr = fwd_head_valid && !rd_valid;
+
+    fl_fifo_sync #(
+        .WIDTH(FWD_W),
+        .DEPTH(FWD_DEPTH)
+    ) u_fwd_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(fwd_valid),
+        .s_ready(fwd_ready),
+        .s_data ({fwd_rob_idx, fwd_data}),
+        .m_valid(fwd_head_valid),
+        .m_ready(fwd_wr),
+        .m_data (fwd_head),
+        .level  (fwd_level)
+    );
+
+    assign fwd_head_idx  = fwd_head[FWD_W-1-:IDX_W];
+    assign fwd_head_data = fwd_head[LINE_W-1:0];
+    // fwd_ready is high whenever the level allows a credit; it is part of the term so that
+    // the credit is never high while the FIFO would refuse a line.
+    assign fwd_credit    = fwd_ready && (fwd_level <= FWD_LEVEL_MAX);
+
+    generate
+        for (ge = 0; ge < DEPTH; ge = ge + 1) begin : g_fwd_dec
+            assign fwd_oh[ge] = fwd_wr && (fwd_head_idx == ge[IDX_W-1:0]);
+        end
+    endgenerate
+
+    // ---------------------------------------------------------------- order and pick
+    wire [DEPTH-1:0] ent_rel_ok;
+    wire [DEPTH-1:0] ent_head_ok;
+    wire [DEPTH-1:0] done_set;
+    wire [DEPTH-1:0] rel_oh;
+    wire             byp_valid;
+    reg  [REQ_W-1:0] byp_req;
+    wire             pick_valid;
+    wire [ NREQ-1:0] pick_req_oh;
+    wire             pick_store;
+    wire             pick_byp;
+    wire [DEPTH-1:0] pick_oh;
+    wire [IDX_W-1:0] pick_idx;
+
+    // Arriving line: releasable at once when its entry is the head of its ID.
+    assign byp_valid = (rd_oh & ent_head_ok) != {DEPTH{1'b0}};
+
+    always @* begin
+        byp_req = {REQ_W{1'b0}};
+        for (e = 0; e < DEPTH; e = e + 1) begin
+            byp_req = byp_req | (req_reg[e*REQ_W+:REQ_W] & {REQ_W{rd_oh[e]}});
+        end
+    end
+
+    fl_rob_pick #(
+        .DEPTH(DEPTH),
+        .NREQ (NREQ)
+    ) u_pick (
+        .clk        (clk),
+        .rst        (rst),
+        .ent_rel_ok (ent_rel_ok),
+        .ent_req    (req_reg),
+        .byp_valid  (byp_valid),
+        .byp_req    (byp_req),
+        .rsp_ready  (rsp_ready),
+        .pick_valid (pick_valid),
+        .pick_req_oh(pick_req_oh),
+        .pick_store (pick_store),
+        .pick_oh    (pick_oh),
+        .pick_idx   (pick_idx)
+    );
+
+    assign pick_byp    = pick_valid && !pick_store;
+    assign rel_oh      = pick_store ? pick_oh : (pick_byp ? rd_oh : {DEPTH{1'b0}});
+    // A bypassed line is released, not stored as complete (its RAM write is harmless).
+    assign rd_store_oh = pick_byp ? {DEPTH{1'b0}} : rd_oh;
+    assign done_set    = rd_store_oh | fwd_oh;
+
+    wire [DEPTH*KEY_W-1:0] ent_key;
+
+    generate
+        for (ge = 0; ge < DEPTH; ge = ge + 1) begin : g_key
+            assign ent_key[ge*KEY_W+:KEY_W] = {req_reg[ge*REQ_W+:REQ_W],
+                id_reg[ge*AXI_ID_W+:AXI_ID_W]};
+        end
+    endgenerate
+
+    fl_rob_order #(
+        .DEPTH(DEPTH),
+        .KEY_W(KEY_W)
+    ) u_order (
+        .clk        (clk),
+        .rst        (rst),
+        .alloc_valid(a_rd_valid),
+        .alloc_idx  (a_rd_rob_idx),
+        .alloc_key  ({a_rd_req, a_rd_id}),
+        .alloc_done (a_rd_decerr),
+        .ent_key    (ent_key),
+        .done_set   (done_set),
+        .rel_oh     (rel_oh),
+        .ent_rel_ok (ent_rel_ok),
+        .ent_head_ok(ent_head_ok)
+    );
+
+    fl_rob_alloc #(
+        .DEPTH(DEPTH)
+    ) u_alloc (
+        .clk            (clk),
+        .rst            (rst),
+        .rob_alloc_valid(rob_alloc_valid),
+        .rob_alloc_idx  (rob_alloc_idx),
+        .rob_alloc      (rob_alloc),
+        .rel_oh         (rel_oh),
+        .rob_empty      (rob_empty)
+    );
+
+    // ---------------------------------------------------------------- line RAM
+    wire [ IDX_W-1:0] ram_waddr;
+    wire [LINE_W-1:0] ram_wdata;
+    wire [LINE_W-1:0] ram_rdata;
+
+    assign ram_waddr = rd_valid ? rd_rob_idx : fwd_head_idx;
+    assign ram_wdata = rd_valid ? rd_data : fwd_head_data;
+
+    fl_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(LINE_W)
+    ) u_ram (
+        .clk  (clk),
+        .wen  (rd_valid || fwd_wr),
+        .waddr(ram_waddr),
+        .wdata(ram_wdata),
+        .ren  (pick_store),
+        .raddr(pick_idx),
+        .rdata(ram_rdata)
+    );
+
+    // ---------------------------------------------------------------- response registers
+    // Fields of the released entry (AND-OR select by its one-hot).
+    reg [AXI_ID_W-1:0] sel_id;
+    reg [  META_W-1:0] sel_meta;
+    reg [   WORDS-1:0] sel_uerr;
+    reg                sel_decerr;
+    reg                sel_cerr;
+
+    always @* begin
+        sel_id     = {AXI_ID_W{1'b0}};
+        sel_meta   = {META_W{1'b0}};
+        sel_uerr   = {WORDS{1'b0}};
+        sel_decerr = 1'b0;
+        sel_cerr   = 1'b0;
+        for (e = 0; e < DEPTH; e = e + 1) begin
+            sel_id     = sel_id | (id_reg[e*AXI_ID_W+:AXI_ID_W] & {AXI_ID_W{rel_oh[e]}});
+            sel_meta   = sel_meta | (meta_reg[e*META_W+:META_W] & {META_W{rel_oh[e]}});
+            sel_uerr   = sel_uerr | (uerr_reg[e*WORDS+:WORDS] & {WORDS{rel_oh[e]}});
+            sel_decerr = sel_decerr | (decerr_reg[e] && rel_oh[e]);
+            sel_cerr   = sel_cerr | (cerr_reg[e] && rel_oh[e]);
+        end
+    end
+
+    reg [      NREQ-1:0] rsp_valid_reg;
+    reg [  AXI_ID_W-1:0] rsp_id_reg;
+    reg [    META_W-1:0] rsp_meta_reg;
+    reg [     WORDS-1:0] rsp_uerr_reg;
+    reg                  rsp_decerr_reg;
+    reg                  rsp_cerr_reg;
+    reg                  rsp_from_ram_reg;
+    reg [    LINE_W-1:0] rsp_line_reg;
+    wire                 from_ram;
+
+    // A stored line comes from the RAM read issued with the pick; a bypassed line from
+    // rd_data; a DECERR line is zero.
+    assign from_ram = pick_store && !sel_decerr;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            rsp_valid_reg <= {NREQ{1'b0}};
+        end else begin
+            rsp_valid_reg <= pick_valid ? pick_req_oh : {NREQ{1'b0}};
+        end
+    end
+
+    always @(posedge clk) begin
+        if (pick_valid) begin
+            rsp_id_reg       <= sel_id;
+            rsp_meta_reg     <= sel_meta;
+            rsp_uerr_reg     <= pick_store ? sel_uerr : rd_uerr;
+            rsp_decerr_reg   <= sel_decerr;
+            rsp_cerr_reg     <= pick_store ? sel_cerr : rd_cerr;
+            rsp_from_ram_reg <= from_ram;
+        end
+        if (pick_valid && !from_ram) begin
+            rsp_line_reg <= pick_byp ? rd_data : {LINE_W{1'b0}};
+        end
+    end
+
+    assign rsp_valid  = rsp_valid_reg;
+    assign rsp_data   = rsp_from_ram_reg ? ram_rdata : rsp_line_reg;
+    assign rsp_id     = rsp_id_reg;
+    assign rsp_meta   = rsp_meta_reg;
+    assign rsp_uerr   = rsp_uerr_reg;
+    assign rsp_decerr = rsp_decerr_reg;
+    assign rsp_cerr   = rsp_cerr_reg;
+
+endmodule
