@@ -42,7 +42,7 @@ lint-verilator:
 lint-slang:
 	@for c in $(CONFIGS); do \
 	  echo "slang: $$c"; \
-	  slang -Weverything $(TS) --top fl_ddrc -f rtl/cfg/$$c.f -f $(RTL_F) \
+	  slang -Weverything -Werror $(TS) --top fl_ddrc -f rtl/cfg/$$c.f -f $(RTL_F) \
 	    $$(cat lint/slang.waivers | grep -v '^#') || exit 1; \
 	done
 

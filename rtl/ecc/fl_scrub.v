@@ -103,7 +103,10 @@ module fl_scrub #(
         end else begin : g_one_rank
             // One rank: the rank position register has no meaning.
             /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-net"
             wire [4:0] unused_rank_pos = cfg_map_rank_pos;
+`pragma diagnostic pop
             /* verilator lint_on UNUSEDSIGNAL */
             assign train_laddr = {LADDR_W{1'b0}};
         end

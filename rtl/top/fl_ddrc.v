@@ -192,9 +192,6 @@ module fl_ddrc #(
     localparam integer WB_W       = $clog2(WB_LINES);
     localparam integer RDQ_W      = $clog2(RDQ_DEPTH);
     localparam integer TAG_W      = 1 + ((ROB_W > WB_W) ? ROB_W : WB_W);
-    localparam integer DFI_LANE_W = DQ_W + 8;
-    localparam integer DFI_DATA_W = 2 * DFI_LANE_W;
-    localparam integer DFI_MASK_W = DFI_DATA_W / 8;
     localparam integer META_W     = `FL_META_W;
     localparam integer TM_W       = `FL_TM_W;
     localparam integer POS_W      = 5;
@@ -351,7 +348,14 @@ module fl_ddrc #(
     wire                          a_rd_urgent;
     wire [ROB_W-1:0]              a_rd_rob_idx;
     wire                          a_wr_valid;
+    // The write requester index is not needed past the arbiter: B is answered by the port
+    // when the write is committed to the buffer.
+    /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-net"
     wire [REQ_W-1:0]              a_wr_req;
+`pragma diagnostic pop
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [LADDR_W-1:0]            a_wr_laddr;
     wire [LINE_W-1:0]             a_wr_data;
     wire [LINE_BYTES-1:0]         a_wr_strb;
@@ -673,7 +677,7 @@ module fl_ddrc #(
     fl_sync_bit #(
         .WIDTH  (1),
         .STAGES (2)
-    ) u_qreq_sync (
+    ) u_ctrl_qreq_sync (
         .clk    (core_clk),
         .rst    (rst),
         .d      (qreq_n),

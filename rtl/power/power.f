@@ -1,0 +1,3 @@
+rtl/power/fl_power_qch.v
+rtl/power/fl_power_rank.v
+rtl/power/fl_power.v

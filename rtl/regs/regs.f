@@ -1,0 +1,3 @@
+rtl/regs/fl_apb_cdc.v
+rtl/regs/fl_regs_stat.v
+rtl/regs/fl_regs.v
