@@ -1,0 +1,1 @@
+rtl/init/fl_init.v
