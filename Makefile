@@ -46,12 +46,21 @@ lint-slang:
 	    $$(cat lint/slang.waivers | grep -v '^#') || exit 1; \
 	done
 
+# Every RTL file of both common-cell lists and the design list (nested -f lists expanded).
+# verible-verilog-format --verify passes a file it cannot parse, so the syntax is checked first.
+RTL_FILES = $(shell for f in rtl/fl_ddrc.f rtl/tech/asap7/asap7.f; do \
+	      awk '/^-f /{system("cat " $$2); next} {print}' $$f; done | \
+	      awk '/^-f /{system("cat " $$2); next} {print}' | grep -v '^[-+/]' | sort -u)
+
 lint-format:
-	@fail=0; for f in $$(grep -v '^[-+#]' $(RTL_F)) rtl/top/fl_ddrc.v; do \
+	@fail=0; for f in $(RTL_FILES); do \
+	  verible-verilog-syntax $$f >/dev/null 2>&1 || { echo "syntax: $$f"; fail=1; continue; }; \
 	  verible-verilog-format --flagfile lint/verible.flags --verify $$f >/dev/null 2>&1 \
 	    || { echo "format: $$f"; fail=1; }; \
 	done; exit $$fail
 
+# read_slang flattens the design; the one intended latch is the enable latch of the generic
+# clock gate (rtl/common/fl_clk_gate.v), excluded by its source attribute.
 elab:
 	@for c in $(CONFIGS); do \
 	  echo "yosys elab: $$c"; \
@@ -59,7 +68,7 @@ elab:
 	  yosys -q -l $(BUILD)/elab/$$c.log -p "read_slang $(TS) --top fl_ddrc \
 	    $$(tr '\n' ' ' < rtl/cfg/$$c.f) -f $(RTL_F); \
 	    hierarchy -check -top fl_ddrc; proc; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr %u %u fl_clk_gate %n %i; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr %u %u a:src=*fl_clk_gate.v* %d; \
 	    check -assert" || exit 1; \
 	done
 

@@ -18,17 +18,18 @@ Offset  Name           Type Fields                                              
 0x000   ID             RO   [31:0] 0x464C4452 ("FLDR")                                  const
 0x004   HW_CFG         RO   [2:0] NUM_PORTS, [4] NUM_RANKS-1, [5] DQ_W==32, [6] X16,    const
                             [15:8] RDQ_DEPTH, [23:16] WB_LINES, [31:24] ROB_DEPTH-1
-0x008   CTRL           RW   [0] ctrl_en (ports accept traffic), [1] init_start (W1P),   0x0000
-                            [2] train_en, [3] ecc_en, [4] ref_en, [5] zq_en,            0x007D
-                            [6] ap_en, [7] cg_en, [8] pd_en, [9] sr_en,                 (see
-                            [10] sw_sr_req, [11] scrub_en, [12] timing_apply (W1P)      left)
+0x008   CTRL           RW   [0] ctrl_en (ports accept traffic), [1] init_start (W1P),
+                            [2] train_en, [3] ecc_en, [4] ref_en, [5] zq_en,
+                            [6] ap_en, [7] cg_en, [8] pd_en, [9] sr_en,                 0x0079
+                                                                                        (see
+                            [10] sw_sr_req, [11] scrub_en, [12] timing_apply (W1P)      below)
 0x00C   STATUS         RO   [0] init_done, [1] train_done, [3:2] train_pass per rank,
                             [5:4] sched_table, [6] timing_apply pending,
                             [11:8] rank 0 power state, [15:12] rank 1 power state
                             (0 idle, 1 power-down, 2 self-refresh), [16] map_err
 ======= ============== ==== =========================================================== =======
 
-CTRL reset value 0x0000_007D: ctrl_en, ecc_en, ref_en, zq_en, ap_en set; ctrl_en gates the
+CTRL reset value 0x0000_0079: ctrl_en, ecc_en, ref_en, zq_en, ap_en set; ctrl_en gates the
 ports (AR/AW are not taken before init_done in any case).
 
 Scheduler, arbiter, address map
@@ -92,7 +93,8 @@ Timing set
 
 ``T_SHADOW0`` .. ``T_SHADOW31`` at 0x100 + 4k, RW, [15:0]: the shadow timing set, field k of
 ``fl_defs.vh`` (``FL_T_*``), in nCK. ``T_ACTIVE0`` .. ``T_ACTIVE31`` at 0x180 + 4k, RO: the set in
-use. The active set is loaded from the shadow set when CTRL.init_start is written, and when
+use. The active set is loaded from the shadow set when CTRL.init_start is written before
+initialization (a later init_start is ignored), and when
 CTRL.timing_apply is written: then the load waits (STATUS.timing_apply pending) until every
 rank is in self-refresh, happens there atomically, and raises IRQ_RAW.timing_applied. A shadow
 value that breaks a controller limit (T_PHY_WRLAT below 16, a zero tCCD or tRFC) is kept in the
@@ -139,5 +141,5 @@ Performance counters
 0x280 PERF_CTRL (W1P [0] snapshot: copies every counter into its read register in one cycle;
 [1] clear). Read registers, RO, 32 bits each, values of the last snapshot: 0x284 CYCLES,
 0x288 RD_LINES (lines of read data on the DFI), 0x28C WR_LINES, 0x290 ROW_HITS, 0x294
-ROW_MISSES, 0x298 REFRESHES, 0x29C RD_DATA_CYCLES (phases with dfi_rddata_valid / 4),
-0x2A0 WR_DATA_CYCLES. 0x2C0 REF_STATUS RO: [3:0] postponed refreshes of rank 0, [7:4] rank 1.
+ROW_MISSES, 0x298 REFRESHES. One line on the DFI is one core cycle of the data bus, so the
+data-bus utilization over a window is (RD_LINES + WR_LINES) / CYCLES. 0x2C0 REF_STATUS RO: [3:0] postponed refreshes of rank 0, [7:4] rank 1.

@@ -32,13 +32,10 @@ module fl_axi_port #(
     input  wire [                              2:0] s_axi_awsize,
     input  wire [                              1:0] s_axi_awburst,
     /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
     // Exclusive access is a normal access (OKAY); cache and protection attributes unused.
     input  wire                                     s_axi_awlock,
     input  wire [                              3:0] s_axi_awcache,
     input  wire [                              2:0] s_axi_awprot,
-`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                              3:0] s_axi_awqos,
     input  wire                                     s_axi_awvalid,
@@ -47,11 +44,8 @@ module fl_axi_port #(
     input  wire [                   AXI_DATA_W-1:0] s_axi_wdata,
     input  wire [                 AXI_DATA_W/8-1:0] s_axi_wstrb,
     /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
     // A burst ends after AWLEN + 1 beats; WLAST is not used.
     input  wire                                     s_axi_wlast,
-`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                     s_axi_wvalid,
     output wire                                     s_axi_wready,
@@ -67,13 +61,10 @@ module fl_axi_port #(
     input  wire [                              2:0] s_axi_arsize,
     input  wire [                              1:0] s_axi_arburst,
     /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
     // Exclusive access is a normal access (OKAY); cache and protection attributes unused.
     input  wire                                     s_axi_arlock,
     input  wire [                              3:0] s_axi_arcache,
     input  wire [                              2:0] s_axi_arprot,
-`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                              3:0] s_axi_arqos,
     input  wire                                     s_axi_arurgent,

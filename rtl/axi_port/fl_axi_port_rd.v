@@ -95,10 +95,7 @@ module fl_axi_port_rd #(
     wire            ar_s_valid;
     wire            ar_s_ready;
     // Source-side empty is not needed: idle is judged from the core side.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
     wire            ar_s_empty_unused;
-`pragma diagnostic pop
     wire            ar_m_valid;
     wire            ar_m_ready;
     wire [AR_W-1:0] ar_m_data;

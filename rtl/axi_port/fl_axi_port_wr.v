@@ -83,10 +83,7 @@ module fl_axi_port_wr #(
     wire            aw_s_valid;
     wire            aw_s_ready;
     // Source-side empty is not needed: idle is judged from the core side.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
     wire            aw_s_empty_unused;
-`pragma diagnostic pop
     wire            aw_m_valid;
     wire            aw_m_ready;
     wire [AW_W-1:0] aw_m_data;
@@ -123,10 +120,7 @@ module fl_axi_port_wr #(
     // ------------------------------------------------------------------ W crossing
     wire [W_W-1:0] w_s_data;
     // Source-side empty is not needed: idle is judged from the core side.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
     wire           w_s_empty_unused;
-`pragma diagnostic pop
     wire           w_m_valid;
     wire           w_m_ready;
     wire [W_W-1:0] w_m_data;

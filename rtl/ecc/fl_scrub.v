@@ -60,17 +60,17 @@ module fl_scrub #(
     output wire                       scrub_busy
 );
 
-    localparam integer LINE_W  = 8 * LINE_BYTES;
-    localparam integer RANK_W  = 1;  // rank index width (one bit, 0 in a one-rank build)
+    localparam integer LINE_W = 8 * LINE_BYTES;
+    localparam integer RANK_W = 1;  // rank index width (one bit, 0 in a one-rank build)
 
     // States.
-    localparam [2:0] S_IDLE       = 3'd0;  // scrub timer running
-    localparam [2:0] S_SCRUB_RD   = 3'd1;  // scrub read offered
+    localparam [2:0] S_IDLE = 3'd0;  // scrub timer running
+    localparam [2:0] S_SCRUB_RD = 3'd1;  // scrub read offered
     localparam [2:0] S_SCRUB_WAIT = 3'd2;  // scrub read in flight
-    localparam [2:0] S_SCRUB_WR   = 3'd3;  // corrected line: forced RMW write offered
-    localparam [2:0] S_TRAIN_WR   = 3'd4;  // training pattern write of rank train_rank
-    localparam [2:0] S_TRAIN_DRAIN = 3'd5; // waiting for the write buffer to empty
-    localparam [2:0] S_TRAIN_RD   = 3'd6;  // training read of rank train_rank offered
+    localparam [2:0] S_SCRUB_WR = 3'd3;  // corrected line: forced RMW write offered
+    localparam [2:0] S_TRAIN_WR = 3'd4;  // training pattern write of rank train_rank
+    localparam [2:0] S_TRAIN_DRAIN = 3'd5;  // waiting for the write buffer to empty
+    localparam [2:0] S_TRAIN_RD = 3'd6;  // training read of rank train_rank offered
     localparam [2:0] S_TRAIN_WAIT = 3'd7;  // training read in flight
 
     reg  [2:0]          state_reg;
@@ -99,14 +99,11 @@ module fl_scrub #(
     wire [LADDR_W-1:0] train_laddr;
     generate
         if (RANK_POS_BITS > 0) begin : g_rank_addr
-            assign train_laddr = {{(LADDR_W - 1){1'b0}}, train_rank_reg[0]} << cfg_map_rank_pos;
+            assign train_laddr = {{(LADDR_W - 1) {1'b0}}, train_rank_reg[0]} << cfg_map_rank_pos;
         end else begin : g_one_rank
             // One rank: the rank position register has no meaning.
             /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-net"
             wire [4:0] unused_rank_pos = cfg_map_rank_pos;
-`pragma diagnostic pop
             /* verilator lint_on UNUSEDSIGNAL */
             assign train_laddr = {LADDR_W{1'b0}};
         end
@@ -218,8 +215,7 @@ module fl_scrub #(
             scrub_addr_reg <= {LADDR_W{1'b0}};
         end else if ((state_reg == S_SCRUB_WAIT && rsp_valid && !rsp_cerr) ||
                      (state_reg == S_SCRUB_WR && wr_take)) begin
-            scrub_addr_reg <= (scrub_addr_inc >= cfg_map_limit) ? {LADDR_W{1'b0}}
-                                                                : scrub_addr_inc;
+            scrub_addr_reg <= (scrub_addr_inc >= cfg_map_limit) ? {LADDR_W{1'b0}} : scrub_addr_inc;
         end
     end
 

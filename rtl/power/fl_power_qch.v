@@ -24,11 +24,11 @@ module fl_power_qch (
 );
 
     // States.
-    localparam [2:0] Q_RUN     = 3'd0;  // QREQn high, QACCEPTn high
+    localparam [2:0] Q_RUN = 3'd0;  // QREQn high, QACCEPTn high
     localparam [2:0] Q_REQUEST = 3'd1;  // QREQn low: draining, not yet answered
     localparam [2:0] Q_STOPPED = 3'd2;  // QACCEPTn low
-    localparam [2:0] Q_EXIT    = 3'd3;  // QREQn high again: waking up, QACCEPTn still low
-    localparam [2:0] Q_DENIED  = 3'd4;  // QDENY high until QREQn returns high
+    localparam [2:0] Q_EXIT = 3'd3;  // QREQn high again: waking up, QACCEPTn still low
+    localparam [2:0] Q_DENIED = 3'd4;  // QDENY high until QREQn returns high
 
     reg [2:0]  state_reg;
     reg [2:0]  state_next;

@@ -34,13 +34,13 @@ module fl_power_rank (
 );
 
     // States.
-    localparam [2:0] R_ACTIVE   = 3'd0;  // normal operation, idle counter running
+    localparam [2:0] R_ACTIVE = 3'd0;  // normal operation, idle counter running
     localparam [2:0] R_PD_ENTER = 3'd1;  // PDE requested
-    localparam [2:0] R_PD       = 3'd2;  // in precharge power-down
-    localparam [2:0] R_PD_EXIT  = 3'd3;  // PDX requested
+    localparam [2:0] R_PD = 3'd2;  // in precharge power-down
+    localparam [2:0] R_PD_EXIT = 3'd3;  // PDX requested
     localparam [2:0] R_SR_ENTER = 3'd4;  // SRE requested
-    localparam [2:0] R_SR       = 3'd5;  // in self-refresh
-    localparam [2:0] R_SR_EXIT  = 3'd6;  // waiting for the LP release, then SRX requested
+    localparam [2:0] R_SR = 3'd5;  // in self-refresh
+    localparam [2:0] R_SR_EXIT = 3'd6;  // waiting for the LP release, then SRX requested
 
     reg  [2:0]  state_reg;
     reg  [2:0]  state_next;
@@ -136,7 +136,7 @@ module fl_power_rank (
         endcase
     end
 
-    wire   in_pd        = (state_reg == R_PD) || (state_reg == R_PD_EXIT);
+    wire in_pd = (state_reg == R_PD) || (state_reg == R_PD_EXIT);
     assign in_sr        = (state_reg == R_SR) || (state_reg == R_SR_EXIT);
     assign block        = (state_reg != R_ACTIVE);
     assign want_exit_sr = (state_reg == R_SR_EXIT);

@@ -268,10 +268,7 @@ module fl_wrq #(
 
     // ------------------------------------------------------------------ age and row hit
     // The scheduler uses the pairwise order only; the matrix's own oldest pick is not used.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
     wire [DEPTH-1:0] age_oldest_unused;
-`pragma diagnostic pop
 
     fl_age_matrix #(
         .N          (DEPTH)

@@ -56,8 +56,7 @@ module fl_apb_cdc (
 
     // A new access is launched in its access phase, once, while no answer is pending and the
     // previous access has completed (PREADY returned low).
-    assign req_launch = s_apb_psel && s_apb_penable && !busy_reg && !pready_reg
-                        && req_src_ready;
+    assign req_launch = s_apb_psel && s_apb_penable && !busy_reg && !pready_reg && req_src_ready;
 
     always @* begin
         busy_next   = busy_reg;
@@ -94,7 +93,7 @@ module fl_apb_cdc (
     assign s_apb_pslverr = pready_reg && pslverr_reg;
 
     fl_cdc_handshake #(
-        .WIDTH     (REQ_W)
+        .WIDTH(REQ_W)
     ) u_req_cdc (
         .src_clk   (apb_pclk),
         .src_rst   (apb_rst),
@@ -115,7 +114,7 @@ module fl_apb_cdc (
     assign reg_prot  = req_dst_data[2:0];
 
     fl_cdc_handshake #(
-        .WIDTH     (RSP_W)
+        .WIDTH(RSP_W)
     ) u_rsp_cdc (
         .src_clk   (clk),
         .src_rst   (rst),

@@ -118,105 +118,106 @@ module fl_regs #(
 );
 
     // ------------------------------------------------------------------ register offsets
-    localparam [11:0] A_ID         = 12'h000;
-    localparam [11:0] A_HW_CFG     = 12'h004;
-    localparam [11:0] A_CTRL       = 12'h008;
-    localparam [11:0] A_STATUS     = 12'h00C;
-    localparam [11:0] A_SCHED      = 12'h010;
-    localparam [11:0] A_HIST       = 12'h014;
-    localparam [11:0] A_ARB        = 12'h018;
+    localparam [11:0] A_ID = 12'h000;
+    localparam [11:0] A_HW_CFG = 12'h004;
+    localparam [11:0] A_CTRL = 12'h008;
+    localparam [11:0] A_STATUS = 12'h00C;
+    localparam [11:0] A_SCHED = 12'h010;
+    localparam [11:0] A_HIST = 12'h014;
+    localparam [11:0] A_ARB = 12'h018;
     localparam [11:0] A_ARB_WEIGHT = 12'h01C;
-    localparam [11:0] A_MAP0       = 12'h020;
-    localparam [11:0] A_MAP1       = 12'h024;
-    localparam [11:0] A_MAP_LIMIT  = 12'h028;
-    localparam [11:0] A_REF        = 12'h02C;
-    localparam [11:0] A_PWR0       = 12'h030;
-    localparam [11:0] A_PWR1       = 12'h034;
-    localparam [11:0] A_SCRUB      = 12'h038;
-    localparam [11:0] A_CTRLUPD    = 12'h03C;
-    localparam [11:0] A_INIT_CTRL  = 12'h040;
-    localparam [11:0] A_INIT_SEQ   = 12'h080;  // 16 words
-    localparam [11:0] A_T_SHADOW   = 12'h100;  // 32 words
-    localparam [11:0] A_T_ACTIVE   = 12'h180;  // 32 words
-    localparam [11:0] A_ECC_INJ    = 12'h200;
-    localparam [11:0] A_INJ_LO     = 12'h204;
-    localparam [11:0] A_INJ_HI     = 12'h208;
-    localparam [11:0] A_ECC_CE     = 12'h210;
-    localparam [11:0] A_ECC_UE     = 12'h214;
-    localparam [11:0] A_ECC_ADDR   = 12'h218;
-    localparam [11:0] A_ECC_SYND   = 12'h21C;
-    localparam [11:0] A_POISON     = 12'h220;
-    localparam [11:0] A_IRQ_RAW    = 12'h240;
-    localparam [11:0] A_IRQ_EN     = 12'h244;
+    localparam [11:0] A_MAP0 = 12'h020;
+    localparam [11:0] A_MAP1 = 12'h024;
+    localparam [11:0] A_MAP_LIMIT = 12'h028;
+    localparam [11:0] A_REF = 12'h02C;
+    localparam [11:0] A_PWR0 = 12'h030;
+    localparam [11:0] A_PWR1 = 12'h034;
+    localparam [11:0] A_SCRUB = 12'h038;
+    localparam [11:0] A_CTRLUPD = 12'h03C;
+    localparam [11:0] A_INIT_CTRL = 12'h040;
+    localparam [11:0] A_INIT_SEQ = 12'h080;  // 16 words
+    localparam [11:0] A_T_SHADOW = 12'h100;  // 32 words
+    localparam [11:0] A_T_ACTIVE = 12'h180;  // 32 words
+    localparam [11:0] A_ECC_INJ = 12'h200;
+    localparam [11:0] A_INJ_LO = 12'h204;
+    localparam [11:0] A_INJ_HI = 12'h208;
+    localparam [11:0] A_ECC_CE = 12'h210;
+    localparam [11:0] A_ECC_UE = 12'h214;
+    localparam [11:0] A_ECC_ADDR = 12'h218;
+    localparam [11:0] A_ECC_SYND = 12'h21C;
+    localparam [11:0] A_POISON = 12'h220;
+    localparam [11:0] A_IRQ_RAW = 12'h240;
+    localparam [11:0] A_IRQ_EN = 12'h244;
     localparam [11:0] A_IRQ_STATUS = 12'h248;
-    localparam [11:0] A_PERF_CTRL  = 12'h280;
-    localparam [11:0] A_PERF_BASE  = 12'h284;  // 6 words
+    localparam [11:0] A_PERF_CTRL = 12'h280;
+    localparam [11:0] A_PERF_BASE = 12'h284;  // 6 words
     localparam [11:0] A_REF_STATUS = 12'h2C0;
 
     // CTRL bits.
-    localparam integer C_CTRL_EN   = 0;
-    localparam integer C_INIT      = 1;
-    localparam integer C_TRAIN     = 2;
-    localparam integer C_ECC       = 3;
-    localparam integer C_REF       = 4;
-    localparam integer C_ZQ        = 5;
-    localparam integer C_AP        = 6;
-    localparam integer C_CG        = 7;
-    localparam integer C_PD        = 8;
-    localparam integer C_SR        = 9;
-    localparam integer C_SW_SR     = 10;
-    localparam integer C_SCRUB     = 11;
-    localparam integer C_APPLY     = 12;
-    localparam [31:0]  CTRL_RESET  = 32'h0000_0079;
-    localparam [31:0]  CTRL_MASK   = 32'h0000_0FFD;  // RW bits (init_start, apply pulse)
+    localparam integer C_CTRL_EN = 0;
+    localparam integer C_INIT = 1;
+    localparam integer C_TRAIN = 2;
+    localparam integer C_ECC = 3;
+    localparam integer C_REF = 4;
+    localparam integer C_ZQ = 5;
+    localparam integer C_AP = 6;
+    localparam integer C_CG = 7;
+    localparam integer C_PD = 8;
+    localparam integer C_SR = 9;
+    localparam integer C_SW_SR = 10;
+    localparam integer C_SCRUB = 11;
+    localparam integer C_APPLY = 12;
+    localparam [31:0] CTRL_RESET = 32'h0000_0079;
+    localparam [31:0] CTRL_MASK = 32'h0000_0FFD;  // RW bits (init_start, apply pulse)
 
     // IRQ bits.
-    localparam integer I_CE        = 0;
-    localparam integer I_UE        = 1;
-    localparam integer I_POISON    = 2;
-    localparam integer I_INIT      = 3;
-    localparam integer I_TRAIN     = 4;
-    localparam integer I_MAP       = 5;
-    localparam integer I_APPLIED   = 6;
-    localparam integer I_TERR      = 7;
-    localparam integer I_APB       = 8;
-    localparam integer IRQ_W       = 9;
+    localparam integer I_CE = 0;
+    localparam integer I_UE = 1;
+    localparam integer I_POISON = 2;
+    localparam integer I_INIT = 3;
+    localparam integer I_TRAIN = 4;
+    localparam integer I_MAP = 5;
+    localparam integer I_APPLIED = 6;
+    localparam integer I_TERR = 7;
+    localparam integer I_APB = 8;
+    localparam integer IRQ_W = 9;
 
     // Reset values that depend on the configuration.
-    localparam integer COLF_W      = COL_W - 3;
-    localparam integer POS_COL_I   = BG_W;
-    localparam integer POS_BA_I    = BG_W + COLF_W;
-    localparam integer POS_RANK_I  = BG_W + COLF_W + BA_W;
-    localparam integer POS_ROW_I   = BG_W + COLF_W + BA_W + RANK_BITS;
-    localparam [4:0]   POS_BG      = 5'd0;
-    localparam [4:0]   POS_COL     = POS_COL_I[4:0];
-    localparam [4:0]   POS_BA      = POS_BA_I[4:0];
-    localparam [4:0]   POS_RANK    = POS_RANK_I[4:0];
-    localparam [4:0]   POS_ROW     = POS_ROW_I[4:0];
-    localparam [31:0]  MAP0_RESET  = {3'd0, POS_ROW, 3'd0, POS_BA, 3'd0, POS_BG, 3'd0, POS_RANK};
-    localparam [31:0]  MAP1_RESET  = {11'd0, 5'd0, 7'd0, 1'b1, 3'd0, POS_COL};
-    localparam integer WM_HI_I     = (WB_LINES * 3) / 4;
-    localparam integer WM_LO_I     = WB_LINES / 4;
-    localparam [7:0]   WM_HI       = WM_HI_I[7:0];
-    localparam [7:0]   WM_LO       = WM_LO_I[7:0];
-    localparam [31:0]  SCHED_RESET = {WM_LO, WM_HI, 8'h80, 6'd0, `FL_SCHED_FRFCFS};
-    localparam [31:0]  HIST_RESET  = 32'h0D13_0100;
-    localparam [31:0]  ARB_RESET   = 32'h0000_20F1;
-    localparam [31:0]  REF_RESET   = 32'h0080_0008;
-    localparam [31:0]  PWR0_RESET  = 32'h1000_0040;
-    localparam [31:0]  PWR1_RESET  = 32'h0001_0000;
-    localparam [31:0]  SCRUB_RESET = 32'h0000_1000;
-    localparam [31:0]  LIMIT_RESET = 32'd1 << MAP_W;
-    localparam integer HW_ROB_I    = ROB_DEPTH - 1;
-    localparam [7:0]   HW_ROB      = HW_ROB_I[7:0];
-    localparam [7:0]   HW_WB       = WB_LINES[7:0];
-    localparam [7:0]   HW_RDQ      = RDQ_DEPTH[7:0];
-    localparam [0:0]   HW_X16      = (DEVICE_X16 != 0);
-    localparam [0:0]   HW_DQ32     = (DQ_W == 32);
-    localparam [0:0]   HW_RANKS    = (NUM_RANKS > 1);
-    localparam [2:0]   HW_PORTS    = NUM_PORTS[2:0];
-    localparam [31:0]  HW_CFG      = {HW_ROB, HW_WB, HW_RDQ, 1'b0, HW_X16, HW_DQ32, HW_RANKS,
-                                      1'b0, HW_PORTS};
+    localparam integer COLF_W = COL_W - 3;
+    localparam integer POS_COL_I = BG_W;
+    localparam integer POS_BA_I = BG_W + COLF_W;
+    localparam integer POS_RANK_I = BG_W + COLF_W + BA_W;
+    localparam integer POS_ROW_I = BG_W + COLF_W + BA_W + RANK_BITS;
+    localparam [4:0] POS_BG = 5'd0;
+    localparam [4:0] POS_COL = POS_COL_I[4:0];
+    localparam [4:0] POS_BA = POS_BA_I[4:0];
+    localparam [4:0] POS_RANK = POS_RANK_I[4:0];
+    localparam [4:0] POS_ROW = POS_ROW_I[4:0];
+    localparam [31:0] MAP0_RESET = {3'd0, POS_ROW, 3'd0, POS_BA, 3'd0, POS_BG, 3'd0, POS_RANK};
+    localparam [31:0] MAP1_RESET = {11'd0, 5'd0, 7'd0, 1'b1, 3'd0, POS_COL};
+    localparam integer WM_HI_I = (WB_LINES * 3) / 4;
+    localparam integer WM_LO_I = WB_LINES / 4;
+    localparam [7:0] WM_HI = WM_HI_I[7:0];
+    localparam [7:0] WM_LO = WM_LO_I[7:0];
+    localparam [31:0] SCHED_RESET = {WM_LO, WM_HI, 8'h80, 6'd0, `FL_SCHED_FRFCFS};
+    localparam [31:0] HIST_RESET = 32'h0D13_0100;
+    localparam [31:0] ARB_RESET = 32'h0000_20F1;
+    localparam [31:0] REF_RESET = 32'h0080_0008;
+    localparam [31:0] PWR0_RESET = 32'h1000_0040;
+    localparam [31:0] PWR1_RESET = 32'h0001_0000;
+    localparam [31:0] SCRUB_RESET = 32'h0000_1000;
+    localparam [31:0] LIMIT_RESET = 32'd1 << MAP_W;
+    localparam integer HW_ROB_I = ROB_DEPTH - 1;
+    localparam [7:0] HW_ROB = HW_ROB_I[7:0];
+    localparam [7:0] HW_WB = WB_LINES[7:0];
+    localparam [7:0] HW_RDQ = RDQ_DEPTH[7:0];
+    localparam [0:0] HW_X16 = (DEVICE_X16 != 0);
+    localparam [0:0] HW_DQ32 = (DQ_W == 32);
+    localparam [0:0] HW_RANKS = (NUM_RANKS > 1);
+    localparam [2:0] HW_PORTS = NUM_PORTS[2:0];
+    localparam [31:0] HW_CFG = {
+        HW_ROB, HW_WB, HW_RDQ, 1'b0, HW_X16, HW_DQ32, HW_RANKS, 1'b0, HW_PORTS
+    };
 
     // DDR4-3200 timing set, 8 Gb x8 (x16 where DEVICE_X16): see doc/registers.rst.
     function [`FL_TM_FW-1:0] timing_reset;
@@ -429,7 +430,7 @@ module fl_regs #(
                               || |(m_row & m_col);
     wire        map_outside = |(m_all >> MAP_W);
     localparam integer XOR_MAX_I = ROW_W - BG_W;
-    localparam [5:0]   XOR_MAX   = XOR_MAX_I[5:0];
+    localparam [5:0] XOR_MAX = XOR_MAX_I[5:0];
     wire        xor_outside = {1'b0, map1_new[20:16]} > XOR_MAX;
     wire        map_bad     = map_overlap || map_outside || (map1_new[8] && xor_outside);
     wire        map_wr      = wr_ok && (reg_addr == A_MAP0 || reg_addr == A_MAP1);
@@ -437,7 +438,10 @@ module fl_regs #(
     // ------------------------------------------------------------------ timing set apply
     wire        all_sr     = &rank_sr;
     wire        apply_req  = wr_ok && reg_addr == A_CTRL && reg_wdata[C_APPLY] && reg_strb[1];
-    wire        init_req   = wr_ok && reg_addr == A_CTRL && reg_wdata[C_INIT] && reg_strb[0];
+    // init_start loads the active set only before initialization: the sequencer ignores a
+    // second start, and a load under traffic would change the timing of open commands.
+    wire        init_req   = wr_ok && reg_addr == A_CTRL && reg_wdata[C_INIT] && reg_strb[0]
+                             && !init_done;
     wire        shadow_bad = shadow_reg[`FL_T_PHY_WRLAT] < `FL_PHY_WRLAT_MIN
                              || shadow_reg[`FL_T_CCD_S] == 16'd0
                              || shadow_reg[`FL_T_CCD_L] == 16'd0
@@ -539,7 +543,7 @@ module fl_regs #(
                     init_seq_reg[gs] <= (init_seq_reg[gs] & ~wmask) | (reg_wdata & wmask);
                 end
             end
-            assign cfg_init_seq[gs*32 +: 32] = init_seq_reg[gs];
+            assign cfg_init_seq[gs*32+:32] = init_seq_reg[gs];
         end
     endgenerate
 
@@ -627,14 +631,14 @@ module fl_regs #(
     assign irq_set[I_UE]      = ecc_ev_uerr;
     assign irq_set[I_POISON]  = wb_poison_ev;
     assign irq_set[I_INIT]    = init_done && !init_done_q_reg;
-    assign irq_set[I_TRAIN]   = train_done && !train_done_q_reg && (train_pass != {NUM_RANKS{1'b1}});
+    wire train_all_pass = (train_pass == {NUM_RANKS{1'b1}});
+    assign irq_set[I_TRAIN]   = train_done && !train_done_q_reg && !train_all_pass;
     assign irq_set[I_MAP]     = map_wr && map_bad;
     assign irq_set[I_APPLIED] = apply_ok && !init_req;
     assign irq_set[I_TERR]    = apply_err;
     assign irq_set[I_APB]     = acc && refuse;
 
-    wire [IRQ_W-1:0] irq_clr = irq_w1c ? (reg_wdata[IRQ_W-1:0] & wmask[IRQ_W-1:0])
-                                       : {IRQ_W{1'b0}};
+    wire [IRQ_W-1:0] irq_clr = irq_w1c ? (reg_wdata[IRQ_W-1:0] & wmask[IRQ_W-1:0]) : {IRQ_W{1'b0}};
 
     // A new event wins over a same-cycle clear of its bit.
     always @(posedge clk) begin
@@ -704,7 +708,7 @@ module fl_regs #(
                 end else if (in_active) begin
                     rdata = {16'd0, active_reg[tm_idx]};
                 end else if (in_perf) begin
-                    rdata = perf_snap[{perf_idx, 5'd0} +: 32];
+                    rdata = perf_snap[{perf_idx, 5'd0}+:32];
                 end else begin
                     rdata = 32'd0;
                 end

@@ -41,11 +41,11 @@ module fl_regs_stat #(
 
     localparam integer NCNT = 6;
     localparam integer CNT_CYCLES = 0;
-    localparam integer CNT_RD     = 1;
-    localparam integer CNT_WR     = 2;
-    localparam integer CNT_HIT    = 3;
-    localparam integer CNT_MISS   = 4;
-    localparam integer CNT_REF    = 5;
+    localparam integer CNT_RD = 1;
+    localparam integer CNT_WR = 2;
+    localparam integer CNT_HIT = 3;
+    localparam integer CNT_MISS = 4;
+    localparam integer CNT_REF = 5;
 
     wire [NCNT-1:0] cnt_inc;
     assign cnt_inc[CNT_CYCLES] = 1'b1;
@@ -77,7 +77,7 @@ module fl_regs_stat #(
                 end
             end
 
-            assign perf_snap[gi*32 +: 32] = snap_reg[gi];
+            assign perf_snap[gi*32+:32] = snap_reg[gi];
         end
     endgenerate
 

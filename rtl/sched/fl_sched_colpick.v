@@ -121,21 +121,15 @@ module fl_sched_colpick #(
     wire r_ap;
     wire r_miss;
     /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
     // Read-queue entries are always reads.
     wire r_rd;
-`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     wire w_valid;
     wire [BANK_W-1:0] w_bank;
     wire [COL_W-1:0] w_col;
     /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
     // The write queue has no tag of its own: its tag is the entry index.
     wire w_tag_unused;
-`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     wire [PH_W-1:0] w_phase;
     wire w_ap;

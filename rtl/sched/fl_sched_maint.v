@@ -112,14 +112,11 @@ module fl_sched_maint #(
     wire init_ok;
     wire init_nop;
     /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
     // Phases and open flags are for the second stage; here only the allowance is needed.
     wire [1:0] pwr_ph;
     wire [1:0] init_ph;
     wire pwr_any_open;
     wire init_any_open;
-`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
 
     fl_sched_rcmd #(

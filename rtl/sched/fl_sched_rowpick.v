@@ -206,11 +206,8 @@ module fl_sched_rowpick #(
     wire i_nop;
     wire [PH_W-1:0] i_ph;
     /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
     // An init PREA is sent whether or not a bank is open.
     wire i_any_open;
-`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     wire i_rank = init_cmd_bank[BANK_W-1];
     fl_sched_rcmd #(
@@ -240,11 +237,8 @@ module fl_sched_rowpick #(
     wire p_nop;
     wire [PH_W-1:0] p_ph;
     /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
     // SRE and PDE are allowed by fl_bank only with every bank closed.
     wire p_any_open;
-`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     fl_sched_rcmd #(
         .BANK_W   (BANK_W),

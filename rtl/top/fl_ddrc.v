@@ -175,36 +175,36 @@ module fl_ddrc #(
     `include "fl_defs.vh"
 
     // ------------------------------------------------------------------ derived constants
-    localparam integer ECC_W      = (DQ_W == 64) ? 8 : 7;
+    localparam integer ECC_W = (DQ_W == 64) ? 8 : 7;
     localparam integer LINE_BYTES = DQ_W;
-    localparam integer LINE_W     = 8 * LINE_BYTES;
+    localparam integer LINE_W = 8 * LINE_BYTES;
     localparam integer LINE_WORDS = 8;
-    localparam integer OFF_BITS   = $clog2(LINE_BYTES);
-    localparam integer LADDR_W    = AXI_ADDR_W - OFF_BITS;
-    localparam integer RANK_W     = 1;
-    localparam integer RANK_BITS  = (NUM_RANKS > 1) ? 1 : 0;
-    localparam integer MAP_W      = RANK_BITS + BG_W + BA_W + ROW_W + COL_W - 3;
-    localparam integer BANK_W     = RANK_W + BG_W + BA_W;
-    localparam integer NBANK      = 1 << BANK_W;
-    localparam integer NREQ       = NUM_PORTS + 1;
-    localparam integer REQ_W      = $clog2(NREQ);
-    localparam integer ROB_W      = $clog2(ROB_DEPTH);
-    localparam integer WB_W       = $clog2(WB_LINES);
-    localparam integer RDQ_W      = $clog2(RDQ_DEPTH);
-    localparam integer TAG_W      = 1 + ((ROB_W > WB_W) ? ROB_W : WB_W);
-    localparam integer META_W     = `FL_META_W;
-    localparam integer TM_W       = `FL_TM_W;
-    localparam integer POS_W      = 5;
-    localparam integer PW_W       = 4;
+    localparam integer OFF_BITS = $clog2(LINE_BYTES);
+    localparam integer LADDR_W = AXI_ADDR_W - OFF_BITS;
+    localparam integer RANK_W = 1;
+    localparam integer RANK_BITS = (NUM_RANKS > 1) ? 1 : 0;
+    localparam integer MAP_W = RANK_BITS + BG_W + BA_W + ROW_W + COL_W - 3;
+    localparam integer BANK_W = RANK_W + BG_W + BA_W;
+    localparam integer NBANK = 1 << BANK_W;
+    localparam integer NREQ = NUM_PORTS + 1;
+    localparam integer REQ_W = $clog2(NREQ);
+    localparam integer ROB_W = $clog2(ROB_DEPTH);
+    localparam integer WB_W = $clog2(WB_LINES);
+    localparam integer RDQ_W = $clog2(RDQ_DEPTH);
+    localparam integer TAG_W = 1 + ((ROB_W > WB_W) ? ROB_W : WB_W);
+    localparam integer META_W = `FL_META_W;
+    localparam integer TM_W = `FL_TM_W;
+    localparam integer POS_W = 5;
+    localparam integer PW_W = 4;
     // Read pipeline user field through the read mapper and the buffer's read check:
     // {urgent, decerr, rob_idx}.
-    localparam integer RM_USER_W  = 2 + ROB_W;
+    localparam integer RM_USER_W = 2 + ROB_W;
     // Write pipeline user field through the write mapper: {rmw, strb, data}.
-    localparam integer WM_USER_W  = 1 + LINE_BYTES + LINE_W;
+    localparam integer WM_USER_W = 1 + LINE_BYTES + LINE_W;
     // Fields the buffer passes through with a read check / a write: {bank, row, col} + user.
-    localparam integer ADDR_F_W   = BANK_W + ROW_W + COL_W;
-    localparam integer RC_USER_W  = ADDR_F_W + RM_USER_W;
-    localparam integer WI_USER_W  = ADDR_F_W;
+    localparam integer ADDR_F_W = BANK_W + ROW_W + COL_W;
+    localparam integer RC_USER_W = ADDR_F_W + RM_USER_W;
+    localparam integer WI_USER_W = ADDR_F_W;
 
     // ------------------------------------------------------------------ parameter checks
     initial begin
@@ -224,8 +224,7 @@ module fl_ddrc #(
             $error("fl_ddrc: NUM_RANKS must be 1 or 2 (%m)");
             $finish;
         end
-        if ((1 << ROB_W) != ROB_DEPTH || (1 << WB_W) != WB_LINES || (1 << RDQ_W) != RDQ_DEPTH)
-        begin
+        if ((1 << ROB_W) != ROB_DEPTH || (1 << WB_W) != WB_LINES || (1 << RDQ_W) != RDQ_DEPTH) begin
             $error("fl_ddrc: ROB_DEPTH, WB_LINES and RDQ_DEPTH must be powers of two (%m)");
             $finish;
         end
@@ -241,7 +240,7 @@ module fl_ddrc #(
     wire [NUM_PORTS-1:0]  port_rst;
 
     fl_rst_sync #(
-        .STAGES   (2)
+        .STAGES(2)
     ) u_core_rst_sync (
         .clk      (core_clk),
         .rst_in_n (core_rst_n),
@@ -249,7 +248,7 @@ module fl_ddrc #(
     );
 
     fl_rst_sync #(
-        .STAGES   (2)
+        .STAGES(2)
     ) u_apb_rst_sync (
         .clk      (apb_pclk),
         .rst_in_n (apb_presetn),
@@ -351,10 +350,7 @@ module fl_ddrc #(
     // The write requester index is not needed past the arbiter: B is answered by the port
     // when the write is committed to the buffer.
     /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
     wire [REQ_W-1:0]              a_wr_req;
-`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     wire [LADDR_W-1:0]            a_wr_laddr;
     wire [LINE_W-1:0]             a_wr_data;
@@ -552,7 +548,7 @@ module fl_ddrc #(
     generate
         for (gp = 0; gp < NUM_PORTS; gp = gp + 1) begin : g_port
             fl_rst_sync #(
-                .STAGES   (2)
+                .STAGES(2)
             ) u_port_rst_sync (
                 .clk      (s_axi_aclk[gp]),
                 .rst_in_n (s_axi_aresetn[gp]),
@@ -1150,7 +1146,7 @@ module fl_ddrc #(
 
     // ------------------------------------------------------------------ refresh and ZQ
     fl_refresh #(
-        .NUM_RANKS      (NUM_RANKS)
+        .NUM_RANKS(NUM_RANKS)
     ) u_refresh (
         .clk            (core_clk),
         .rst            (rst),

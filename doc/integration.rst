@@ -1,0 +1,130 @@
+Flint-DDRC integration guide
+============================
+
+This page is for the SoC team that instantiates ``fl_ddrc``: files, parameters, clocks and
+resets, constraints, the PHY and DRAM side, bring-up and quiesce. The unit contract is in
+``doc/architecture.rst``, the PHY interface in ``doc/dfi.rst``, the register map in
+``doc/registers.rst``.
+
+File lists
+----------
+
+All paths are relative to the repository root; every list is a plain ``-f`` file that Verilator,
+slang, Yosys (``read_slang``) and commercial simulators read.
+
+========================== ============================================================
+List                       Contents
+========================== ============================================================
+``rtl/fl_ddrc.f``          generic common cells plus ``rtl/fl_ddrc_core.f``: simulation,
+                           lint and elaboration
+``rtl/fl_ddrc_core.f``     every unit and the top level, with the include directories,
+                           without the common cells
+``rtl/common/common.f``    generic common cells (behavioural RAM, clock-gate latch)
+``rtl/tech/asap7/asap7.f`` the same cells for ASAP7: ICG cell clock gate, RAMs tiled from
+                           the platform's fakeram7 and fakeregfile macros
+``rtl/tech/asap7/asap7_sim.f`` behavioural models of those cells and macros, for RTL
+                           simulation of the ASAP7 list only
+``rtl/cfg/camera_soc.f``   ``-G`` parameter set of camera-soc
+``rtl/cfg/doorbell_cam.f`` ``-G`` parameter set of doorbell-cam
+========================== ============================================================
+
+A generic build is ``-f rtl/cfg/<config>.f -f rtl/fl_ddrc.f``; an ASAP7 build is
+``-f rtl/cfg/<config>.f -f rtl/tech/asap7/asap7.f -f rtl/fl_ddrc_core.f``. Every file carries
+``timescale``-free Verilog-2005; pass the tool's default timescale option (``--timescale 1ns/1ps``
+for Verilator, slang and ``read_slang``). A new configuration is a new ``-G`` list: the top
+level checks its parameters at elaboration (``NUM_PORTS`` 1..7, ``DQ_W`` 64 or 32, ``NUM_RANKS``
+1 or 2, power-of-two queue, buffer and ROB depths, an address width that covers the geometry)
+and stops with a message naming the parameter.
+
+Clocks
+------
+
+=================== ========= =================================================================
+Clock               Frequency Notes
+=================== ========= =================================================================
+``s_axi_aclk[p]``   500 MHz   one per port, may be asynchronous to every other clock
+``core_clk``        400 MHz   controller and DFI clock; the PHY runs the DRAM clock at four
+                              times this frequency, phase-aligned (1:4)
+``apb_pclk``        100 MHz   register interface, asynchronous to the core clock
+=================== ========= =================================================================
+
+The controller gates its own clocks (per-port core-side logic and the request-side units) with
+the clock-gate wrapper; the integrator provides free-running clocks. ``syn/fl_ddrc.sdc`` is the
+reference constraint set: it defines the clocks at the stated frequencies, bounds every
+crossing between them by the faster period with clock latency ignored (every crossing goes
+through a common-cell synchronizer, Gray-coded FIFO or handshake), removes hold checks across
+domains and puts 20 % of the clock period of input and output delay on every port of the
+matching domain. Each exception carries its reason in the file.
+
+Resets
+------
+
+``s_axi_aresetn[p]``, ``core_rst_n`` and ``apb_presetn`` are active low and may be asserted
+asynchronously; each is synchronized in its own domain. Assert them together, for at least 16
+cycles of the slowest clock with the clocks running, and release them in any order. The
+asynchronous FIFOs between a port and the core do not support resetting one side alone. After
+reset the controller waits for software: no AXI request is accepted before ``STATUS.init_done``.
+
+AXI ports
+---------
+
+Each port is a full AXI4 slave (AW, W, B, AR, R) with ``s_axi_arurgent`` as a per-AR sideband
+that marks display reads for the urgent path. Bursts of any legal length, size and type are
+accepted; FIXED bursts are answered as ``doc/architecture.rst`` ("Error responses") says.
+Writes are posted: B is returned when every 64-byte piece of the burst is in the write data
+buffer. An address at or above ``MAP_LIMIT`` gets DECERR with the burst's data consumed; an
+uncorrectable ECC error on read data gets SLVERR on the affected beats. Per port the limits are
+``PORT_RD_OUT`` read and ``PORT_WR_OUT`` write bursts outstanding, enforced by holding ARREADY
+and AWREADY low.
+
+DFI and DRAM
+------------
+
+The DFI side is one port per phase (``dfi_*_p0`` .. ``dfi_*_p3``), driven from registers and
+sampled into registers, synchronous to ``core_clk``. ``doc/dfi.rst`` gives the signal list, the
+phase rules and the latencies. The write latency ``T_PHY_WRLAT`` and read enable latency
+``T_RDDATA_EN`` are timing fields in nCK; the controller gathers read data by
+``dfi_rddata_valid`` and does not depend on the PHY's exact read latency. Connect
+``dfi_cs_n_pN[r]`` to rank r. In doorbell-cam (32-bit channel, 7-bit SECDED code) bit 7 of the
+ECC lane is driven 0 and ignored on read.
+
+Bring-up sequence (software)
+----------------------------
+
+``sw/fl_ddrc.c`` implements this order with the register names of ``sw/fl_ddrc_regs.h``:
+
+1. Release resets; wait until the PHY raises ``dfi_init_complete`` (the controller holds
+   ``dfi_init_start`` high until then).
+2. Program the shadow timing set (``T_SHADOW0..31``) when the reset values (DDR4-3200) do not
+   fit the devices, the address map (``MAP0``, ``MAP1``, ``MAP_LIMIT``), the scheduler, arbiter,
+   refresh and power registers, and the initialization sequence (``INIT_SEQ0..15``,
+   ``INIT_CTRL``) when the default DDR4 power-up order does not fit.
+3. Write ``CTRL`` with ``init_start``: the active timing set is loaded from the shadow set and
+   the sequence runs (DRAM reset, CKE, mode registers, ZQ calibration); with ``train_en`` a
+   pattern read-back per rank follows.
+4. Poll ``STATUS.init_done`` (or take ``IRQ_RAW.init_done``), then check ``STATUS.train_pass``
+   when training is enabled. The ports now accept traffic while ``CTRL.ctrl_en`` is set.
+
+An address-map setting that is not a bijection is refused (``STATUS.map_err``, ``IRQ_RAW.map_err``)
+and the previous map stays in use. A timing set that breaks a controller limit is refused at
+apply (``IRQ_RAW.timing_err``).
+
+Quiesce and low power
+---------------------
+
+Each port has an AMBA Q-channel (``s_qreq_n[p]``, ``s_qaccept_n[p]``, ``s_qdeny[p]``,
+``s_qactive[p]``) and the controller has one (``qreq_n`` ...). A port accepts quiesce when it has
+no burst open and nothing outstanding, and denies it otherwise (after ``PWR0.q_timeout``
+cycles); a quiesced port's core-side clock is gated when ``CTRL.cg_en`` is set. The controller
+accepts quiesce when every port is idle, every queue, the write buffer and the ROB are empty;
+then the ranks enter self-refresh and the request-side clocks stop. Power-down and
+self-refresh are also entered automatically after the idle times of ``PWR0`` and ``PWR1``.
+``doc/units/power.rst`` describes the states and handshakes. The Q-channel inputs are
+synchronized inside; the outputs are synchronous to ``core_clk``.
+
+Interrupt
+---------
+
+``irq`` is level, synchronous to ``core_clk``: the OR of ``IRQ_RAW & IRQ_EN``. Sources are listed
+in ``doc/registers.rst`` (corrected and uncorrectable ECC errors with the logged address and
+syndrome, poison, init done, training failure, address-map and timing-set errors, timing applied).
