@@ -107,11 +107,17 @@ module fl_apb_cdc (
         .dst_data  (req_dst_data)
     );
 
+    // Request word: {pwrite, paddr[11:0], pwdata[31:0], pstrb[3:0], pprot[2:0]}.
+    localparam integer PROT_LSB = 0;
+    localparam integer STRB_LSB = PROT_LSB + 3;
+    localparam integer WDATA_LSB = STRB_LSB + 4;
+    localparam integer ADDR_LSB = WDATA_LSB + 32;
+
     assign reg_write = req_dst_data[REQ_W-1];
-    assign reg_addr  = req_dst_data[REQ_W-2 -: 12];
-    assign reg_wdata = req_dst_data[39 -: 32];
-    assign reg_strb  = req_dst_data[6:3];
-    assign reg_prot  = req_dst_data[2:0];
+    assign reg_addr  = req_dst_data[ADDR_LSB +: 12];
+    assign reg_wdata = req_dst_data[WDATA_LSB +: 32];
+    assign reg_strb  = req_dst_data[STRB_LSB +: 4];
+    assign reg_prot  = req_dst_data[PROT_LSB +: 3];
 
     fl_cdc_handshake #(
         .WIDTH(RSP_W)
