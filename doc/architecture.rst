@@ -269,7 +269,9 @@ bytes it does not hold, re-encodes nothing (ECC is computed at drain) and marks 
 
 Forward (``fl_rdq`` -> ``fl_wbuf`` -> ``fl_rob``): ``fwd_req_valid``, ``fwd_req_ready``,
 ``fwd_req_line``, ``fwd_req_rob_idx``; the buffer answers with ``fwd_valid``, ``fwd_rob_idx``,
-``fwd_data`` (LINE_W) a fixed number of cycles later. ``rdq_line_ref`` (WB_LINES): lines that
+``fwd_data`` (LINE_W) and ``fwd_uerr`` (LINE_WORDS: words of the line that are poisoned, i.e.
+came from an uncorrectable fill word and were not overwritten since; the ROB returns SLVERR on
+their beats as for ``rd_uerr``) a fixed number of cycles later. ``rdq_line_ref`` (WB_LINES): lines that
 read-queue entries still wait to forward; such a line is not freed and takes no merges (a later
 write to its address allocates a new line).
 
