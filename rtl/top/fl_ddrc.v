@@ -407,6 +407,7 @@ module fl_ddrc #(
     wire                          fwd_valid;
     wire [ROB_W-1:0]              fwd_rob_idx;
     wire [LINE_W-1:0]             fwd_data;
+    wire [LINE_WORDS-1:0]         fwd_uerr;
     wire [WB_LINES-1:0]           rdq_line_ref;
 
     // Read queue export.
@@ -895,7 +896,8 @@ module fl_ddrc #(
         .fwd_credit     (fwd_credit),
         .fwd_valid      (fwd_valid),
         .fwd_rob_idx    (fwd_rob_idx),
-        .fwd_data       (fwd_data)
+        .fwd_data       (fwd_data),
+        .fwd_uerr       (fwd_uerr)
     );
 
     // ------------------------------------------------------------------ transaction queues
@@ -1276,6 +1278,7 @@ module fl_ddrc #(
         .fwd_valid      (fwd_valid),
         .fwd_rob_idx    (fwd_rob_idx),
         .fwd_data       (fwd_data),
+        .fwd_uerr       (fwd_uerr),
         .fwd_credit     (fwd_credit),
         .rsp_valid      (rsp_valid),
         .rsp_ready      (rsp_ready),
