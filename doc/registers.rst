@@ -59,8 +59,9 @@ Default address map (line address bits, LSB first): camera-soc bg[1:0] at 0, col
 ba[1:0] at 9, rank at 11, row at 12, bg_xor on with pos 0 (row bits 1:0 XORed into bg):
 MAP0 = 0x0C09_000B, MAP1 = 0x0000_0102. doorbell-cam: bg at 0, col at 1, ba at 8, row at
 10, rank unused: MAP0 = 0x0A08_0000, MAP1 = 0x0000_0101. A write to MAP0 or MAP1 whose fields
-overlap or leave the mapped width is refused: the register keeps its old value, STATUS.map_err
-and IRQ_RAW.map_err are set (the APB access itself completes without error).
+overlap or leave the mapped width, and a write of MAP_LIMIT above 2^MAP_W lines (which would
+let high lines alias onto low memory), is refused: the register keeps its old value,
+STATUS.map_err and IRQ_RAW.map_err are set (the APB access itself completes without error).
 
 Refresh, power, maintenance
 ---------------------------

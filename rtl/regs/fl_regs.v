@@ -191,7 +191,8 @@ module fl_regs #(
     localparam [4:0] POS_BG = 5'd0;
     localparam [4:0] POS_COL = POS_COL_I[4:0];
     localparam [4:0] POS_BA = POS_BA_I[4:0];
-    localparam [4:0] POS_RANK = POS_RANK_I[4:0];
+    // One rank: the rank field has no bits and its position resets to 0.
+    localparam [4:0] POS_RANK = (RANK_BITS > 0) ? POS_RANK_I[4:0] : 5'd0;
     localparam [4:0] POS_ROW = POS_ROW_I[4:0];
     localparam [31:0] MAP0_RESET = {3'd0, POS_ROW, 3'd0, POS_BA, 3'd0, POS_BG, 3'd0, POS_RANK};
     localparam [31:0] MAP1_RESET = {11'd0, 5'd0, 7'd0, 1'b1, 3'd0, POS_COL};
@@ -433,7 +434,13 @@ module fl_regs #(
     localparam [5:0] XOR_MAX = XOR_MAX_I[5:0];
     wire        xor_outside = {1'b0, map1_new[20:16]} > XOR_MAX;
     wire        map_bad     = map_overlap || map_outside || (map1_new[8] && xor_outside);
+    // MAP_LIMIT above 2^MAP_W lines would let the mapper alias high lines onto low memory:
+    // such a write is refused like a bad MAP0/MAP1 write.
+    wire [31:0] limit_cand  = (map_limit_reg & ~wmask) | (reg_wdata & wmask);
+    wire        limit_bad   = limit_cand > LIMIT_RESET;
+    wire        limit_wr    = wr_ok && reg_addr == A_MAP_LIMIT;
     wire        map_wr      = wr_ok && (reg_addr == A_MAP0 || reg_addr == A_MAP1);
+    wire        map_wr_bad  = (map_wr && map_bad) || (limit_wr && limit_bad);
 
     // ------------------------------------------------------------------ timing set apply
     wire        all_sr     = &rank_sr;
@@ -516,7 +523,7 @@ module fl_regs #(
                 A_ARB_WEIGHT: arb_weight_reg <= (arb_weight_reg & ~wmask) | (reg_wdata & wmask);
                 A_MAP0:       map0_reg       <= map_bad ? map0_reg : map0_cand;
                 A_MAP1:       map1_reg       <= map_bad ? map1_reg : map1_cand;
-                A_MAP_LIMIT:  map_limit_reg  <= (map_limit_reg & ~wmask) | (reg_wdata & wmask);
+                A_MAP_LIMIT:  map_limit_reg  <= limit_bad ? map_limit_reg : limit_cand;
                 A_REF:        ref_reg        <= (ref_reg & ~wmask) | (reg_wdata & wmask);
                 A_PWR0:       pwr0_reg       <= (pwr0_reg & ~wmask) | (reg_wdata & wmask);
                 A_PWR1:       pwr1_reg       <= (pwr1_reg & ~wmask) | (reg_wdata & wmask);
@@ -569,8 +576,8 @@ module fl_regs #(
     always @(posedge clk) begin
         if (rst) begin
             map_err_reg <= 1'b0;
-        end else if (map_wr) begin
-            map_err_reg <= map_bad;
+        end else if (map_wr || limit_wr) begin
+            map_err_reg <= map_wr_bad;
         end
     end
 
@@ -633,7 +640,7 @@ module fl_regs #(
     assign irq_set[I_INIT]    = init_done && !init_done_q_reg;
     wire train_all_pass = (train_pass == {NUM_RANKS{1'b1}});
     assign irq_set[I_TRAIN]   = train_done && !train_done_q_reg && !train_all_pass;
-    assign irq_set[I_MAP]     = map_wr && map_bad;
+    assign irq_set[I_MAP]     = map_wr_bad;
     assign irq_set[I_APPLIED] = apply_ok && !init_req;
     assign irq_set[I_TERR]    = apply_err;
     assign irq_set[I_APB]     = acc && refuse;

@@ -108,6 +108,7 @@ class WbufEnv:
                 return
             self.t += 1
             t = self.t
+            self.model.now = t
             credit = int(dut.wb_credit.value)
             if self.stim is not None:
                 self.stim(self, t)

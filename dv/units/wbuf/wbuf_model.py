@@ -63,6 +63,10 @@ class WbufModel:
         self.by_addr = {}      # line address -> model ids still in the buffer, oldest first
         self.latest = {}       # line address -> model id of its newest line ever allocated
         self.next_id = 0
+        # Free rule of the buffer's unit page ("Free"): a drained line whose last forward was
+        # accepted in cycle t stays readable through t + 1 and is freed at t + 2.
+        self.pending_free = {}  # model id -> cycle from which the line is free
+        self.now = 0           # current cycle, set by the environment
         self.memory = {}       # expected DRAM contents after every drain: laddr -> bytearray
         self.poisoned = {}     # expected poisoned words: laddr -> set of word indexes
         self.errors = []
@@ -145,10 +149,20 @@ class WbufModel:
         if self.occupant.get(ln["dut"]) == ln["id"]:
             del self.occupant[ln["dut"]]
 
+    def _proc_pending(self, r):
+        for mid, f in list(self.pending_free.items()):
+            if f <= r:
+                del self.pending_free[mid]
+                ln = self.lines[mid]
+                if ln["hits"] == 0 and ln["state"] == DRAINED:
+                    self.free_line(ln)
+
     def occupied(self):
+        self._proc_pending(self.now - 1)
         return len(self.occupant)
 
     def busy(self):
+        self._proc_pending(self.now - 1)
         return bool(self.occupant) or bool(self.fwd_expect) or bool(self.drain_expect)
 
     # ------------------------------------------------------------------ read check
@@ -157,6 +171,7 @@ class WbufModel:
         whose drain is requested in t, if any. Returns the model id of the serving line, or
         None when the read goes to DRAM."""
         self.stats["reads"] += 1
+        self._proc_pending(r)
         ln = self.newest(laddr)
         opts = []  # allowed (fwd, model id)
         if ln is None:
@@ -477,7 +492,7 @@ class WbufModel:
         ln["evt"] = t
         if ln["hits"] == 0:
             if ln["state"] == DRAINED:
-                self.free_line(ln)
+                self.pending_free[mid] = t + 2
         self.stats["forwards"] += 1
 
     def fwd_check(self, t, valid, rob_idx, data):
@@ -509,6 +524,7 @@ class WbufModel:
 
     # ------------------------------------------------------------------ status
     def check_status(self, t, need_fill, fwd_ok, idle):
+        self._proc_pending(t - 1)
         for L, mid in list(self.occupant.items()):
             ln = self.lines[mid]
             if t - ln["evt"] < SETTLE or t - ln["alloc"] < SETTLE:
