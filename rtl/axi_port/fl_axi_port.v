@@ -119,16 +119,16 @@ module fl_axi_port #(
 );
 
     localparam integer BUS_BYTES = AXI_DATA_W / 8;
+    localparam integer DATA_W_P2 = 1 << $clog2(AXI_DATA_W);
+    localparam integer LINE_BYTES_P2 = 1 << $clog2(LINE_BYTES);
 
     // ------------------------------------------------------------------ parameter checks
     initial begin
-        if ((AXI_DATA_W < 32) || (AXI_DATA_W > 8 * LINE_BYTES) ||
-            ((1 << $clog2(AXI_DATA_W)) != AXI_DATA_W)) begin
+        if ((AXI_DATA_W < 32) || (AXI_DATA_W > 8 * LINE_BYTES) || (DATA_W_P2 != AXI_DATA_W)) begin
             $error("fl_axi_port: AXI_DATA_W must be a power of two, 32..8*LINE_BYTES (%m)");
             $finish;
         end
-        if ((LINE_BYTES < 8) || (LINE_BYTES > 64) || ((1 << $clog2(LINE_BYTES)) != LINE_BYTES))
-        begin
+        if ((LINE_BYTES < 8) || (LINE_BYTES > 64) || (LINE_BYTES_P2 != LINE_BYTES)) begin
             $error("fl_axi_port: LINE_BYTES must be a power of two, 8..64 (%m)");
             $finish;
         end

@@ -1,9 +1,10 @@
 // fl_axi_port_rd: read half of the AXI4 port. AR words cross into the core clock through an
 // asynchronous FIFO, are split into line pieces for the arbiter (fl_axi_port_rd_split); the
 // ROB's lines become R beats (fl_axi_port_rd_beat) that cross back through a second FIFO.
-// At most RD_OUT bursts are open in the core domain: a burst opens when its AR word is popped
-// and closes when its last R beat enters the R FIFO. No AR word is popped while cfg_ctrl_en
-// is low. In the port domain, stop (synchronized port_stop) holds s_axi_arready low.
+// At most RD_OUT bursts are outstanding at the AXI interface (port-domain count from the AR
+// handshake to the handshake of its RLAST beat): s_axi_arready is low at the limit, and while
+// stop (synchronized port_stop) is high. No AR word is popped while cfg_ctrl_en is low. The
+// core domain counts the bursts open from the AR pop to the last R beat into the R FIFO (idle).
 // Latency (core cycles): AR popped in cycle 0, first piece at rd_req_* in cycle 1; a line
 // pushed by the ROB in cycle t has its first beat written into the R FIFO at the end of t+1.
 // Crossing latencies are those of fl_fifo_async (SYNC_STAGES + 1 cycles of the reader).
@@ -108,9 +109,11 @@ module fl_axi_port_rd #(
     assign ar_s_data[AR_QOS_OFF+:4]           = s_axi_arqos;
     assign ar_s_data[AR_URGENT_OFF]           = s_axi_arurgent;
 
-    // No new AR is accepted while the port is stopped.
-    assign ar_s_valid    = s_axi_arvalid && !stop;
-    assign s_axi_arready = ar_s_ready && !stop;
+    // No new AR is accepted while the port is stopped or RD_OUT bursts are outstanding.
+    wire s_out_full;
+
+    assign ar_s_valid    = s_axi_arvalid && !stop && !s_out_full;
+    assign s_axi_arready = ar_s_ready && !stop && !s_out_full;
 
     fl_fifo_async #(
         .WIDTH      (AR_W),
@@ -130,14 +133,43 @@ module fl_axi_port_rd #(
         .m_data     (ar_m_data)
     );
 
-    // ------------------------------------------------------------------ outstanding bursts
+    // ------------------------------------------------------------------ interface limit
+    // Bursts outstanding at the AXI interface (port domain): an accepted AR adds one, the
+    // handshake of an RLAST beat removes one. Counting here, not after the AR FIFO, bounds
+    // what the master sees, the AR FIFO and the R FIFO included.
+    reg  [OUT_W-1:0] s_out_cnt_reg;
+    reg  [OUT_W-1:0] s_out_cnt_next;
+    wire             s_ar_take = s_axi_arvalid && s_axi_arready;
+    wire             s_rlast_take = s_axi_rvalid && s_axi_rready && s_axi_rlast;
+
+    assign s_out_full = s_out_cnt_reg == OUT_MAX;
+
+    always @* begin
+        s_out_cnt_next = s_out_cnt_reg;
+        if (s_ar_take && !s_rlast_take) begin
+            s_out_cnt_next = s_out_cnt_reg + OUT_ONE;
+        end else if (!s_ar_take && s_rlast_take) begin
+            s_out_cnt_next = s_out_cnt_reg - OUT_ONE;
+        end
+    end
+
+    always @(posedge s_axi_aclk) begin
+        if (s_axi_rst) begin
+            s_out_cnt_reg <= {OUT_W{1'b0}};
+        end else begin
+            s_out_cnt_reg <= s_out_cnt_next;
+        end
+    end
+
+    // ------------------------------------------------------------------ open bursts (core)
+    // Bursts open in the core domain, for rd_idle; never more than the interface count.
     reg  [OUT_W-1:0] out_cnt_reg;
     reg  [OUT_W-1:0] out_cnt_next;
     wire             ar_pop;
     wire             burst_close;
     wire             ar_allow;
 
-    assign ar_allow = cfg_ctrl_en && (out_cnt_reg != OUT_MAX);
+    assign ar_allow = cfg_ctrl_en;
     assign ar_pop   = ar_m_valid && ar_m_ready;
 
     always @* begin

@@ -135,7 +135,8 @@ module fl_axi_port_rd_split #(
 
     // ------------------------------------------------------------------ piece length
     // Beats from the current beat to the end of its run block (the line, or the wrap block
-    // inside the line): ((blk_mask - aligned offset in the block) >> size) + 1. Shifts by size only.
+    // inside the line): ((blk_mask - aligned offset in the block) >> size) + 1. Shifts by size
+    // only.
     wire [OFF_BITS-1:0] size_mask = ~({OFF_BITS{1'b1}} << src_size);
     wire [OFF_BITS-1:0] off_in_blk = src_off & ~size_mask & src_blk_mask;
     wire [OFF_BITS-1:0] blk_left = src_blk_mask - off_in_blk;

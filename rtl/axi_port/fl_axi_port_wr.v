@@ -2,9 +2,11 @@
 // asynchronous FIFOs (W may arrive before its AW: the FIFOs absorb it); fl_axi_port_wr_line
 // assembles each burst's lines and offers them to the arbiter; one B per burst, in AW order,
 // crosses back through a third FIFO once every piece of the burst was taken and its last W
-// beat consumed. At most WR_OUT bursts are open in the core domain (from the AW pop to the B
-// push). No AW word is popped while cfg_ctrl_en is low. In the port domain, stop
-// (synchronized port_stop) holds s_axi_awready low; W keeps flowing.
+// beat consumed. At most WR_OUT bursts are outstanding at the AXI interface (port-domain
+// count from the AW handshake to its B handshake): s_axi_awready is low at the limit, and
+// while stop (synchronized port_stop) is high; W keeps flowing. No AW word is popped while
+// cfg_ctrl_en is low. The core domain counts the bursts open from the AW pop to the B push
+// (idle).
 // Latency (core cycles): one W beat per cycle; a line is offered the cycle after its last
 // beat; B enters the B FIFO in the cycle its last piece is granted. Crossing latencies are
 // those of fl_fifo_async.
@@ -95,9 +97,11 @@ module fl_axi_port_wr #(
     assign aw_s_data[AW_BURST_OFF+:2]         = s_axi_awburst;
     assign aw_s_data[AW_QOS_OFF+:4]           = s_axi_awqos;
 
-    // No new AW is accepted while the port is stopped.
-    assign aw_s_valid    = s_axi_awvalid && !stop;
-    assign s_axi_awready = aw_s_ready && !stop;
+    // No new AW is accepted while the port is stopped or WR_OUT bursts are outstanding.
+    wire s_out_full;
+
+    assign aw_s_valid    = s_axi_awvalid && !stop && !s_out_full;
+    assign s_axi_awready = aw_s_ready && !stop && !s_out_full;
 
     fl_fifo_async #(
         .WIDTH      (AW_W),
@@ -146,14 +150,42 @@ module fl_axi_port_wr #(
         .m_data     (w_m_data)
     );
 
-    // ------------------------------------------------------------------ outstanding bursts
+    // ------------------------------------------------------------------ interface limit
+    // Bursts outstanding at the AXI interface (port domain): an accepted AW adds one, a B
+    // handshake removes one.
+    reg  [OUT_W-1:0] s_out_cnt_reg;
+    reg  [OUT_W-1:0] s_out_cnt_next;
+    wire             s_aw_take = s_axi_awvalid && s_axi_awready;
+    wire             s_b_take = s_axi_bvalid && s_axi_bready;
+
+    assign s_out_full = s_out_cnt_reg == OUT_MAX;
+
+    always @* begin
+        s_out_cnt_next = s_out_cnt_reg;
+        if (s_aw_take && !s_b_take) begin
+            s_out_cnt_next = s_out_cnt_reg + OUT_ONE;
+        end else if (!s_aw_take && s_b_take) begin
+            s_out_cnt_next = s_out_cnt_reg - OUT_ONE;
+        end
+    end
+
+    always @(posedge s_axi_aclk) begin
+        if (s_axi_rst) begin
+            s_out_cnt_reg <= {OUT_W{1'b0}};
+        end else begin
+            s_out_cnt_reg <= s_out_cnt_next;
+        end
+    end
+
+    // ------------------------------------------------------------------ open bursts (core)
+    // Bursts open in the core domain (AW pop to B push), for wr_idle.
     reg  [OUT_W-1:0] out_cnt_reg;
     reg  [OUT_W-1:0] out_cnt_next;
     wire             aw_pop;
     wire             b_push;
     wire             aw_allow;
 
-    assign aw_allow = cfg_ctrl_en && (out_cnt_reg != OUT_MAX);
+    assign aw_allow = cfg_ctrl_en;
     assign aw_pop   = aw_m_valid && aw_m_ready;
 
     always @* begin
