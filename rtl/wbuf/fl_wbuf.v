@@ -7,8 +7,9 @@
 // (pending-write pool, two duplicated single-ported RAM banks, landing RAM for fills, drain
 // and forward pipelines with bypass from the pool).
 // Latency (core cycles): read check and write in at stage M, answered at stage C (+1);
-// drain_req in c, drain_rsp_* in c+2; forward accepted in a, fwd_valid in a+2; fill merged in
-// its arrival cycle or, when landed, two or more cycles later; wb_credit registered.
+// drain_req in c, drain_rsp_* in c+2; forward accepted in a, fwd_valid, fwd_data and fwd_uerr
+// (poisoned words of the line) in a+2; fill merged in its arrival cycle or, when landed, two
+// or more cycles later; wb_credit registered.
 // Handshakes: fwd_req valid/ready (ready needs fwd_credit and no drain read in the line's
 // bank); all other interfaces have fixed latency and no back-pressure. doc/units/wbuf.rst
 // gives every timing and ordering rule.
@@ -77,7 +78,8 @@ module fl_wbuf #(
     input  wire                              fwd_credit,
     output wire                              fwd_valid,
     output wire [                 ROB_W-1:0] fwd_rob_idx,
-    output wire [          8*LINE_BYTES-1:0] fwd_data
+    output wire [          8*LINE_BYTES-1:0] fwd_data,
+    output wire [                `FL_BL-1:0] fwd_uerr
 );
 
     localparam integer WB_W = $clog2(WB_LINES);
@@ -171,6 +173,7 @@ module fl_wbuf #(
         .fwd_acc_line    (fwd_req_line),
         .fwd_p1_valid    (fwd_p1_valid),
         .fwd_p1_line     (fwd_p1_line),
+        .fwd_uerr        (fwd_uerr),
         .data_idle       (data_idle),
         .wb_idle         (wb_idle)
     );

@@ -6,9 +6,11 @@
 // also qualified in stage C: it is cleared when the line it names, still needing the fill
 // the read started, is drained in that cycle (the read then goes to DRAM behind the WR).
 // Events of cycle t (merge, allocation, fill merge, drain request, read reference) change
-// wb_need_fill and wb_fwd_ok from t+1; drain_rsp_strb and drain_rsp_poison for a drain
-// request in d are registered for d+2. wb_credit is registered and valid for a grant in the
-// cycle it is high. Handshakes: none (fixed latency, no back-pressure).
+// wb_need_fill and wb_fwd_ok from t+1; a drain request also masks its line's wb_need_fill in
+// t. drain_rsp_strb and drain_rsp_poison for a drain request in d are registered for d+2,
+// fwd_uerr for a forward accepted in a for a+2.
+// wb_credit is registered and valid for a grant in the cycle it is high.
+// Handshakes: none (fixed latency, no back-pressure).
 `include "fl_defs.vh"
 
 module fl_wbuf_ctrl #(
@@ -71,6 +73,7 @@ module fl_wbuf_ctrl #(
     input  wire [      $clog2(WB_LINES)-1:0] fwd_acc_line,
     input  wire                              fwd_p1_valid,
     input  wire [      $clog2(WB_LINES)-1:0] fwd_p1_line,
+    output wire [                `FL_BL-1:0] fwd_uerr,
     // ---------------------------------------------------------------- idle
     input  wire                              data_idle,
     output wire                              wb_idle
@@ -117,6 +120,7 @@ module fl_wbuf_ctrl #(
     reg  [  WB_LINES-1:0] fill_need_reg;
     reg  [  WB_LINES-1:0] hold1_reg;
     reg  [  WB_LINES-1:0] hold2_reg;
+    reg  [  WB_LINES-1:0] young_reg;  // allocated in the previous cycle
     wire [WB_LINES*LADDR_W-1:0] tag_flat;
     wire [WB_LINES*LINE_BYTES-1:0] strb_flat;
     wire [WB_LINES*LINE_WORDS-1:0] poison_flat;
@@ -152,6 +156,12 @@ module fl_wbuf_ctrl #(
     // ------------------------------------------------------------------ read check (stage M)
     // The newest valid line of the address answers. The read is older than a write in the
     // same cycle and sees the state before it. A fill merged in this cycle completes the line.
+    // A complete line is forwarded until it is freed, also after its drain request (its data
+    // is what the WR wrote; no merge or fill changes it after the drain request). A partial
+    // line is forwarded (after a fill) only while its WR has not issued: once the drain is
+    // requested, the read goes to DRAM behind the WR. A line freed in the cycle of the check
+    // answers no read (the read goes to DRAM, behind the WR); a forwarded read holds its line
+    // from the next cycle on (hold registers, then the read queue's line reference).
     wire [WB_LINES-1:0] cand = valid_reg & newest_reg;
     wire [WB_LINES-1:0] rc_hit = (rc_valid ? cand : {WB_LINES{1'b0}}) & rc_tag_eq;
     wire                rc_hit_any;
@@ -159,12 +169,14 @@ module fl_wbuf_ctrl #(
     wire                rc_h_full = (rc_hit & (full_vec | fc_vec)) != {WB_LINES{1'b0}};
     wire                rc_h_drained = (rc_hit & drained_reg) != {WB_LINES{1'b0}};
     wire                rc_h_draining = (rc_hit & drain_vec) != {WB_LINES{1'b0}};
-    wire                rc_fwd = rc_hit_any && !rc_h_drained && (rc_h_full || !rc_h_draining);
+    wire                rc_h_free = (rc_hit & line_free) != {WB_LINES{1'b0}};
+    wire                rc_fwd = rc_hit_any && !rc_h_free &&
+                                 (rc_h_full || (!rc_h_drained && !rc_h_draining));
     wire                rc_fill = rc_fwd && !rc_h_full;
     wire [WB_LINES-1:0] rc_ref = rc_fwd ? rc_hit : {WB_LINES{1'b0}};
 
     fl_onehot_enc #(
-        .N     (WB_LINES)
+        .N(WB_LINES)
     ) u_rc_enc (
         .onehot(rc_hit),
         .idx   (rc_hit_idx),
@@ -201,7 +213,7 @@ module fl_wbuf_ctrl #(
     wire [LINE_WORDS-1:0] wi_word_full = word_full(wi_strb);
 
     fl_onehot_enc #(
-        .N     (WB_LINES)
+        .N(WB_LINES)
     ) u_wi_enc (
         .onehot(wi_hit),
         .idx   (wi_hit_idx),
@@ -218,7 +230,7 @@ module fl_wbuf_ctrl #(
     );
 
     fl_lzc #(
-        .N    (WB_LINES)
+        .N(WB_LINES)
     ) u_alloc_pick (
         .in   (~valid_reg),
         .cnt  (alloc_idx),
@@ -237,7 +249,8 @@ module fl_wbuf_ctrl #(
     assign wi_kall  = alloc || wi_cover;
 
     // ------------------------------------------------------------------ line free
-    // Drained, and no read can still use the line's data.
+    // Drained, and no read can still use the line's data: not held for the read checks of
+    // the last two cycles or by the read queue, no forward and no drain read in flight.
     assign line_free = valid_reg & drained_reg & ~rdq_line_ref & ~hold1_reg & ~hold2_reg &
                        ~fwd_busy_vec & ~(drd_valid_reg ? drd_line_vec : {WB_LINES{1'b0}});
 
@@ -290,7 +303,18 @@ module fl_wbuf_ctrl #(
     wire [WB_LINES-1:0] drained_next = (drained_reg | drain_vec) & ~alloc_vec;
     wire [WB_LINES-1:0] fill_set = (rc_fill ? rc_hit : {WB_LINES{1'b0}}) |
                                    (merge_need ? merge_vec : {WB_LINES{1'b0}});
-    wire [WB_LINES-1:0] fill_need_next = (((fill_need_reg | fill_set) & ~fc_vec) & ~alloc_vec) |
+    // A merge that writes every byte of a line allocated in the previous cycle ends its fill
+    // need: the write queue offers the line from the cycle after that merge on, so no fill RD
+    // for it can have issued. Later, the buffer cannot tell whether the fill RD has issued
+    // (its data could still arrive, possibly after the line is reused), so the need stays
+    // until the fill is merged; the fill then takes no byte (fc_fsel is zero).
+    wire [WB_LINES-1:0] fill_clr = (&merged_strb) ? (merge_vec & young_reg) :
+                                                    {WB_LINES{1'b0}};
+    // A drained line needs no fill: its write queue entry is gone with the WR, so no fill RD
+    // can follow (a read check of the cycle before may have set the need; its read then goes
+    // to DRAM, see rco_fwd).
+    wire [WB_LINES-1:0] fill_need_next = (((fill_need_reg | fill_set) & ~fc_vec & ~fill_clr &
+                                           ~drain_vec) & ~alloc_vec) |
                                          (alloc_need ? alloc_vec : {WB_LINES{1'b0}});
 
     always @(posedge clk) begin
@@ -301,6 +325,7 @@ module fl_wbuf_ctrl #(
             fill_need_reg <= {WB_LINES{1'b0}};
             hold1_reg     <= {WB_LINES{1'b0}};
             hold2_reg     <= {WB_LINES{1'b0}};
+            young_reg     <= {WB_LINES{1'b0}};
         end else begin
             valid_reg     <= valid_next;
             newest_reg    <= newest_next;
@@ -308,6 +333,7 @@ module fl_wbuf_ctrl #(
             fill_need_reg <= fill_need_next;
             hold1_reg     <= rc_ref;
             hold2_reg     <= hold1_reg;
+            young_reg     <= alloc_vec;
         end
     end
 
@@ -406,6 +432,39 @@ module fl_wbuf_ctrl #(
     assign drain_rsp_strb   = drain_rsp_strb_reg;
     assign drain_rsp_poison = drain_rsp_poison_reg;
 
+    // ------------------------------------------------------------------ forward poison
+    // Poisoned words of a forwarded line, read in the cycle after the forward was accepted
+    // (its RAM read) and registered, so fwd_uerr is in the cycle of fwd_valid. The poison is
+    // stable while the forward is in flight: the line is referenced (no merge) and complete
+    // (no fill).
+    reg  [LINE_WORDS-1:0] fwd_uerr_reg;
+    wire [  WB_LINES-1:0] fwd_p1_vec;
+    wire [LINE_WORDS-1:0] fwd_p1_poison;
+
+    generate
+        for (gl = 0; gl < WB_LINES; gl = gl + 1) begin : g_fwd_dec
+            localparam [WB_W-1:0] IDX = gl;
+            assign fwd_p1_vec[gl] = fwd_p1_line == IDX;
+        end
+    endgenerate
+
+    fl_wbuf_mux #(
+        .N(WB_LINES),
+        .W(LINE_WORDS)
+    ) u_fwd_poison_mux (
+        .sel(fwd_p1_vec),
+        .in (poison_flat),
+        .out(fwd_p1_poison)
+    );
+
+    always @(posedge clk) begin
+        if (fwd_p1_valid) begin
+            fwd_uerr_reg <= fwd_p1_poison;
+        end
+    end
+
+    assign fwd_uerr = fwd_uerr_reg;
+
     // ------------------------------------------------------------------ fill lookup
     wire [LINE_BYTES-1:0] fc_strb;
 
@@ -431,7 +490,7 @@ module fl_wbuf_ctrl #(
     wire        lines_ok = free_lines > {{(CNT_W - 3) {1'b0}}, commit};
 
     fl_wbuf_popcnt #(
-        .N  (WB_LINES)
+        .N(WB_LINES)
     ) u_free_lines (
         .in (~valid_reg),
         .cnt(free_lines)
@@ -450,7 +509,9 @@ module fl_wbuf_ctrl #(
     assign wb_credit    = credit_reg;
     assign commit_cnt   = commit[1:0];
     assign wb_poison_ev = poison_ev_reg;
-    assign wb_need_fill = valid_reg & fill_need_reg;
+    // The line whose WR is on the command bus now shows no fill need (the write queue must not
+    // offer a fill RD for the entry that its WR frees in this cycle).
+    assign wb_need_fill = valid_reg & fill_need_reg & ~drain_vec;
     assign wb_fwd_ok    = valid_reg & full_vec;
     assign wb_idle      = (valid_reg == {WB_LINES{1'b0}}) && data_idle && !rco_valid_reg &&
                           !wao_valid_reg && !drd_valid_reg && !rc_valid && !wi_valid &&

@@ -177,7 +177,7 @@ module fl_wbuf_data #(
     wire            rmw_any1;
 
     fl_lzc #(
-        .N    (PE_N)
+        .N(PE_N)
     ) u_rmw_pick0 (
         .in   (rmw_cand0),
         .cnt  (rmw_idx0),
@@ -185,7 +185,7 @@ module fl_wbuf_data #(
     );
 
     fl_lzc #(
-        .N    (PE_N)
+        .N(PE_N)
     ) u_rmw_pick1 (
         .in   (rmw_cand1),
         .cnt  (rmw_idx1),
@@ -218,7 +218,7 @@ module fl_wbuf_data #(
     assign wr_cand = pe_full & ~pe_rdq & ~wr_block;
 
     fl_lzc #(
-        .N    (PE_N)
+        .N(PE_N)
     ) u_wr_pick1 (
         .in   (wr_cand),
         .cnt  (wr_first),
@@ -226,7 +226,7 @@ module fl_wbuf_data #(
     );
 
     fl_lzc #(
-        .N    (PE_N)
+        .N(PE_N)
     ) u_wr_pick2 (
         .in   (wr_cand & ~wr_first_oh),
         .cnt  (wr_second),
@@ -560,7 +560,7 @@ module fl_wbuf_data #(
     wire [  LINE_WORDS*WB_LINES-1:0] land_uerr_flat;
 
     fl_lzc #(
-        .N    (WB_LINES)
+        .N(WB_LINES)
     ) u_eng_pick (
         .in   (landed_reg),
         .cnt  (eng_pick),

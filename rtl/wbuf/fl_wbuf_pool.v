@@ -101,7 +101,7 @@ module fl_wbuf_pool #(
     endgenerate
 
     fl_lzc #(
-        .N    (PE_N)
+        .N(PE_N)
     ) u_wi_free_pick (
         .in   (free_vec),
         .cnt  (wi_new_idx),
@@ -115,7 +115,7 @@ module fl_wbuf_pool #(
     assign fc_free_vec = free_vec & ~(wi_new ? wi_new_oh : {PE_N{1'b0}});
 
     fl_lzc #(
-        .N    (PE_N)
+        .N(PE_N)
     ) u_fc_free_pick (
         .in   (fc_free_vec),
         .cnt  (fc_new_idx),
@@ -201,14 +201,14 @@ module fl_wbuf_pool #(
     assign pe_rdq   = rdq_reg;
 
     fl_wbuf_popcnt #(
-        .N  (PE_N)
+        .N(PE_N)
     ) u_free_cnt (
         .in (free_vec),
         .cnt(free_cnt)
     );
 
     fl_wbuf_popcnt #(
-        .N  (PE_N)
+        .N(PE_N)
     ) u_wr_free_cnt (
         .in (wr_free),
         .cnt(wr_free_cnt)

@@ -1,0 +1,176 @@
+Write data buffer (fl_wbuf)
+===========================
+
+Overview
+--------
+
+``fl_wbuf`` holds every granted write piece as a buffer line until its WR has drained it to
+DRAM. Every read piece checks the buffer's line addresses (a CAM) and is served from the buffer
+when the newest line of its address can answer it ("FSM and Pipelined Cache Memories", section
+6: check the write buffer addresses and bypass). Writes to a line still open merge into it.
+Partial ECC words (ECC on), read-modify-write requests and reads of partial lines are completed
+by a fill read from DRAM merged under the bytes the line does not hold. Buffer line L is write
+queue entry L.
+
+The line data lives in single-ported SRAM: two banks of WB_LINES x LINE_W (``fl_ram_sp``) and a
+landing RAM of the same size for fills. The RAM is written only with whole lines, from a small
+pool of pending-write entries (the pipelined write of "FSM and Pipelined Cache Memories",
+section 3); the structural hazard of the single port and the read-after-write hazard against the
+pending writes are resolved as described below.
+
+Files (``rtl/wbuf/``): ``fl_wbuf.v`` (top), ``fl_wbuf_ctrl.v`` (line state, CAMs, merge or
+allocate, free, credit, strobes and poison), ``fl_wbuf_data.v`` (RAM banks, bank arbitration,
+drain and forward pipelines, fill path), ``fl_wbuf_pool.v`` (pending-write entries),
+``fl_wbuf_mux.v`` (one-hot AND-OR select), ``fl_wbuf_popcnt.v`` (population count).
+
+Interfaces
+----------
+
+================ ===============================================================================
+Group            Signals
+================ ===============================================================================
+Configuration    cfg_ecc_en
+Write credit     a_wr_valid (in, the arbiter's write grant register), wb_credit (out, registered)
+Read check       rc_valid, rc_laddr, rc_user (stage M, from the read mapper; DECERR pieces are
+                 not checked); rco_valid, rco_user, rco_fwd, rco_line (stage C)
+Write in         wi_valid, wi_laddr, wi_data, wi_strb, wi_rmw, wi_user (stage M, from the write
+                 mapper); wao_valid, wao_line, wao_user, wao_prev_valid, wao_prev_line (stage C)
+Line status      wb_need_fill, wb_fwd_ok (WB_LINES each), wb_idle, wb_poison_ev; rdq_line_ref
+                 (in, from ``fl_rdq``)
+Drain            drain_req_valid, drain_req_line (in, at WR issue); drain_rsp_valid,
+                 drain_rsp_data, drain_rsp_strb, drain_rsp_poison (out, two cycles later)
+Fill             fill_valid, fill_line, fill_data, fill_uerr (in, decoded DRAM data)
+Forward          fwd_req_valid, fwd_req_ready, fwd_req_line, fwd_req_rob_idx (from ``fl_rdq``);
+                 fwd_credit (from ``fl_rob``); fwd_valid, fwd_rob_idx, fwd_data, fwd_uerr (to
+                 ``fl_rob``)
+================ ===============================================================================
+
+``fwd_req_valid`` / ``fwd_req_ready`` follow AXI rules; ready is combinational: fwd_credit and
+no drain read in the line's bank this cycle. Every other interface has fixed latency and no
+back-pressure.
+
+Line state
+----------
+
+Per line, in flops (``fl_wbuf_ctrl``): valid, newest (the latest line of its address: the only
+one the CAMs answer with), drained (its WR has issued), fill need, two hold bits (a read check
+forwarded from it one and two cycles ago), young (allocated last cycle), the tag (line address),
+the byte strobes and the per-word poison. All control bits are reset; tag, strobes and poison
+are loaded with enables.
+
+Read check (stage M, answer in stage C)
+---------------------------------------
+
+The read compares its line address with every valid newest line. It sees the state at the start
+of its cycle: a write in stage M in the same cycle is younger and is not seen. ``rco_fwd`` = 1
+(the read is served from line ``rco_line``) when the hit line
+
+- is complete (every byte written or filled, or a fill merging now), and is not freed in this
+  cycle: forwarded also after its drain request, until the line is freed (its data is what the
+  WR wrote; nothing changes it after the drain request); or
+- is partial and its WR has not issued (not drained, not draining now): the read is forwarded
+  after a fill; the line's fill need is set in this cycle.
+
+Otherwise the read goes to DRAM (``rco_fwd`` = 0): no hit, or a partial line whose WR has issued
+(the DRAM read is issued after the WR and returns its data). ``rco_fwd`` is qualified once more
+in stage C: a read that started a fill on a line whose WR issues in stage C goes to DRAM behind
+that WR. The scheduler must not issue a WR for a line in a cycle c when its ``q_fill`` (the
+buffer's ``wb_need_fill``) was set in c - 1: the buffer withdraws a forward only for a WR issued
+in stage C.
+
+A forwarded read keeps its line: this cycle's check blocks merges, the hold bits cover the next
+two cycles, and ``rdq_line_ref`` covers the time until the forward is accepted.
+
+Write in (stage M, answer in stage C)
+-------------------------------------
+
+The write compares its line address with every valid newest line and merges into the hit line
+when it is open: its WR has not issued (not drained, not draining now), no read references it
+(rdq_line_ref, the hold bits, this cycle's read check, a forward accepted in this or the last
+cycle), and the merge does not newly need a fill (a WR picked before this cycle may issue in the
+next one and must find a line that needs none). Otherwise the write allocates the lowest free
+line (``wao_valid``, ``wao_line``); when an older line of the address exists whose WR has not
+issued, ``wao_prev_valid`` / ``wao_prev_line`` name it, and the write queue keeps the new line's
+fill and WR behind that line's WR (write after write). A write that arrives while reads wait on
+the old line thus takes a new line (write after read: the reads still see the old data).
+
+Fill need: set at allocation or merge when the line's strobes leave a partial ECC word (ECC on)
+or the write asks for read-modify-write, unless every byte is written; set by a read's partial
+hit. It is cleared when the fill is merged, when the line's drain is requested (no fill RD can
+follow its WR; ``wb_need_fill`` of the line is already low in the cycle of the drain request, so
+the write queue never offers a fill for the entry its WR frees), or when a merge writes every
+byte of a line that was allocated in the previous cycle (the write queue offers the line only
+from the cycle after that merge, so no fill RD can have issued). A fill need that may already
+have a fill RD in flight stays set until that fill is merged: the buffer does not see fill
+issues, and dropping the need would let a late fill reach a reused line.
+
+Free: a drained line is freed when no read can use its data any more (no rdq_line_ref, no hold
+bit, no forward accepted in this or the last cycle, no drain read last cycle); its pending-write
+entry and landed fill, if any, are dropped with it.
+
+Credit: ``wb_credit`` (registered) is high when the free lines exceed the write pieces that may
+still need one (the grant of this cycle, the piece on ``a_wr_valid``, the piece in stage M) and
+the pool can take one more piece after those and the fills merging now or next cycle.
+
+Data path and hazards
+---------------------
+
+Pending-write pool (``fl_wbuf_pool``, PE_N = 4 entries): an entry holds, for one line, the
+bytes newer than the RAM copy (data and keep mask). A write to a line with an entry merges into
+it (write combining); otherwise it creates one, with keep = its strobes, or all ones when the
+line is new or the write covers every byte the line holds (the entry is complete at once). A
+fill merges under the bytes the line does not hold. An incomplete entry reads its line from the
+RAM (read-modify-write read) and merges the RAM data under its keep mask one cycle later. A
+complete entry is written to the RAM as a whole line and freed, so the RAM needs no write mask.
+
+Structural hazard (single-ported RAM): each bank does one access per cycle, with fixed priority
+drain read, forward read, read-modify-write read, pool write. ``loc[L]`` names the bank that
+holds line L's current copy: reads go to that bank, and a pool write goes to a bank that no read
+uses in that cycle (bank 0 first) and moves ``loc[L]`` there. A forward that meets a drain in
+its bank waits (``fwd_req_ready`` low); a drain never waits, so the drain latency is fixed.
+
+Read-after-write hazard (pending writes): a drain or forward read of line L in cycle c merges
+L's pool entry over the RAM data in c + 1 (bypass from the write pipeline registers), so no read
+waits for a pending write. L's entry is not written to the RAM in cycle c (it must still exist
+for the bypass in c + 1, and ``loc[L]`` must not move under the read). A read-modify-write read
+and its merge use the same bank copy (one entry per line, nothing else writes L meanwhile).
+
+Fills: a fill for a line that needs one (``fill_line_ok``) merges into the pool in its arrival
+cycle when a spare entry is free; otherwise it is written into the landing RAM (one row per
+line, at most one fill per line in flight) and moved into the pool later by the merge engine, in
+a cycle without a fill arrival and with a spare entry. The fill merge sets the strobes to all
+ones and the poison of every word with an uncorrectable fill word that took fill bytes.
+
+Latency
+-------
+
+=============================== ===============================================================
+Event                           Core cycles
+=============================== ===============================================================
+read check / write in at M      rco_* / wao_* in M + 1 (registered)
+event of cycle t                wb_need_fill, wb_fwd_ok from t + 1 (a drain request in t also
+                                masks its line's wb_need_fill in t)
+drain_req in c                  RAM read c, bypass c + 1, drain_rsp_* in c + 2 (registered)
+forward accepted in a           RAM read a, bypass a + 1, fwd_valid/rob_idx/data/uerr in a + 2
+fill arrival in f               merged in f (spare entry) or f + 2 or later (landed)
+wb_credit                       registered; valid for a grant in the cycle it is high
+=============================== ===============================================================
+
+Timing
+------
+
+All line state is in flops; the RAMs hold data only, and no step searches a RAM. The longest
+paths are in stage M: the CAM compare (WB_LINES x LADDR_W equality) feeding the one-hot line
+select, and for a write the strobe select of the hit line, the partial-word check and the merge
+or allocate decision that enables the line registers and the pool entry. The credit is a
+population count of free lines and a compare, registered.
+
+Not implemented
+---------------
+
+- A fill need set by a partial first write is not withdrawn by a later merge that completes the
+  line (except one cycle after allocation): the line then waits for a fill RD that returns no
+  byte it uses (slower, never wrong). Withdrawing it needs the buffer to see fill RD issues.
+- Merges into a line that reads reference are never done (a new line is taken).
+- Pool entries: 4. Many partial writes to different lines in a row, with drains and forwards
+  keeping both banks busy, lower wb_credit until the read-modify-write reads get their bank.
