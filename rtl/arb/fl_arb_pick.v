@@ -96,7 +96,7 @@ module fl_arb_pick #(
 
     // class_rev_or[i] = |class_present[NCLASS-1 : NCLASS-1-i]
     fl_prefix_or #(
-        .N  (NCLASS)
+        .N(NCLASS)
     ) u_class_or (
         .in (class_rev),
         .out(class_rev_or)
@@ -146,7 +146,7 @@ module fl_arb_pick #(
     wire         run_continue = run_more_reg && ((cand & last_reg) != {N{1'b0}});
 
     fl_arb_prio #(
-        .N        (N)
+        .N(N)
     ) u_pick_above (
         .req      (cand & above_last_reg),
         .gnt      (pick_above),
@@ -155,7 +155,7 @@ module fl_arb_pick #(
     );
 
     fl_arb_prio #(
-        .N        (N)
+        .N(N)
     ) u_pick_any (
         .req      (cand),
         .gnt      (pick_any),
@@ -174,7 +174,7 @@ module fl_arb_pick #(
     reg  [PW_W-1:0] gnt_weight;
 
     fl_prefix_or #(
-        .N  (N)
+        .N(N)
     ) u_gnt_thermo (
         .in (gnt),
         .out(gnt_at_or_above)

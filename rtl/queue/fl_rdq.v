@@ -127,7 +127,7 @@ module fl_rdq #(
     wire [        DEPTH-1:0] alloc_sel;
 
     fl_arb_prio #(
-        .N        (DEPTH)
+        .N(DEPTH)
     ) u_free_pick (
         .req      (~busy_reg),
         .gnt      (free_onehot),
@@ -263,7 +263,7 @@ module fl_rdq #(
 
     // ------------------------------------------------------------------ age and row hit
     fl_age_matrix #(
-        .N          (DEPTH)
+        .N(DEPTH)
     ) u_age (
         .clk        (clk),
         .rst        (rst),

@@ -271,7 +271,7 @@ module fl_wrq #(
     wire [DEPTH-1:0] age_oldest_unused;
 
     fl_age_matrix #(
-        .N          (DEPTH)
+        .N(DEPTH)
     ) u_age (
         .clk        (clk),
         .rst        (rst),

@@ -1,0 +1,99 @@
+Port arbiter (fl_arb)
+=====================
+
+Overview
+--------
+
+``fl_arb`` picks at most one read piece and one write piece per cycle among the NREQ
+requesters (the AXI ports, then the maintenance requester ``fl_scrub`` at index NUM_PORTS) and
+registers the grants. The grant registers are the ordering point of the request path: from them
+on every stage has fixed latency and no back-pressure, so the order of grants is the order of
+accesses for one line address (a read and a write granted in the same cycle: the read is
+older).
+
+Files (``rtl/arb/``): ``fl_arb.v`` (grant conditions, payload muxes, grant registers),
+``fl_arb_pick.v`` (one direction's policy, instantiated twice). Common cells: ``fl_arb_prio``,
+``fl_prefix_or``.
+
+Interfaces
+----------
+
+================ ===============================================================================
+Group            Signals
+================ ===============================================================================
+Configuration    cfg_arb_weight (PW_W = 4 bits per requester, ARB_WEIGHT), cfg_arb_qos_en,
+                 cfg_arb_age_limit (ARB.age_limit, in grants; 0 disables aging)
+Read pieces      rd_req_valid, rd_req_ready, rd_req_laddr, rd_req_id, rd_req_qos, rd_req_urgent,
+                 rd_req_meta, rd_req_decerr (per requester, flattened)
+Write pieces     wr_req_valid, wr_req_ready, wr_req_laddr, wr_req_qos, wr_req_data, wr_req_strb,
+                 wr_req_rmw (per requester, flattened)
+ROB allocation   rob_alloc_valid, rob_alloc_idx (in, the ROB's registered free entry),
+                 rob_alloc (out, = read grant)
+Credits          rdq_credit (read queue), wb_credit (write data buffer)
+Read grant       a_rd_valid, a_rd_req, a_rd_laddr, a_rd_id, a_rd_meta, a_rd_decerr, a_rd_urgent,
+                 a_rd_rob_idx (registered)
+Write grant      a_wr_valid, a_wr_req, a_wr_laddr, a_wr_data, a_wr_strb, a_wr_rmw (registered)
+================ ===============================================================================
+
+Handshakes
+----------
+
+``rd_req_ready[k]`` and ``wr_req_ready[k]`` are the combinational grant: AXI rules, the valid
+of a requester never depends on its ready. A read is granted only with ``rob_alloc_valid`` and
+``rdq_credit``; ``rob_alloc`` is high with the grant, and the ROB entry ``rob_alloc_idx`` of
+that cycle goes into the grant register. A DECERR read also takes a ROB entry (it keeps the
+per-ID order) and is granted under the same conditions. A write is granted only with
+``wb_credit``. The credits gate the grant only; the pick does not wait for them.
+
+Latency: a grant in cycle t is on ``a_rd_*`` / ``a_wr_*`` in t + 1, valid for one cycle; the
+payload registers are enable-only (loaded with the grant).
+
+Policy
+------
+
+Each direction runs the same policy (``fl_arb_pick``); the write direction has no urgent
+class. Among the requesters with a valid piece, the candidate class is the first non-empty one
+of:
+
+1. urgent reads (``rd_req_urgent``: the port's ARURGENT sideband, ARB.port_urgent, or QoS at or
+   above ARB.urgent_qos with urgent_qos_en);
+2. aged requesters;
+3. with ARB.qos_en, the requesters of the highest AxQOS present (a 16-class suffix OR, no
+   compare chain);
+4. every requester.
+
+Inside the class, weighted round robin: the requester granted last keeps the grant for up to
+cfg_arb_weight[k] consecutive grants (0 counts as 1) while it stays in the class; then the next
+requester above it (wrapping) is taken. Both picks are prefix-OR trees (``fl_arb_prio``) on
+registered pointer masks.
+
+Aging: per requester an 8-bit counter counts the grants given to others while it requests; it
+is cleared when the requester is granted or drops its request. When it reaches
+cfg_arb_age_limit the requester is aged and is served ahead of QoS classes and weights until it
+is granted (aged requesters among themselves in round-robin order). So no requester waits more
+than about age_limit grants plus one round of aged requesters, unless urgent reads saturate the
+direction (urgent is ahead of aged by design, for the display latency target).
+
+State
+-----
+
+Per direction (reset): last granted requester (one-hot and index), the mask of requesters above
+it, the run counter and its "one more" flag, the age counters and aged flags. The grant valid
+bits are reset; the grant payload registers are not.
+
+Timing
+------
+
+Pick: requests and registered policy state through the QoS class decode, the candidate mux and
+two 7-input priority trees; the payload goes through an AND-OR mux by the one-hot grant (the
+write payload is LINE_W + LINE_BYTES + LADDR_W + 1 bits per requester) into the grant register.
+``rd_req_ready`` / ``wr_req_ready`` reach the ports in the same cycle (they enable the port's
+next piece register and its FIFO pop): the arbiter's pick plus the port's load enable is the
+path between the two units.
+
+Not implemented
+---------------
+
+- Write pieces have no urgent class; weights are shared by both directions.
+- The age limit counts grants to others, not cycles.
+- Per-port bandwidth regulators are not part of this release.
