@@ -5,7 +5,9 @@
 // every accepted word is presented once, in order, with its value; at most one
 // word is in flight; dst_valid/dst_data hold until dst_ready. One-sided reset is
 // not supported: each side counts its reset pulses and, when both sides are out
-// of reset, the counts must match.
+// of reset, the counts must match. A pulse counts once it has lasted MIN_RST_PULSE
+// cycles: a reset synchronizer that starts from random state can show a high run
+// shorter than its stage count before the real reset.
 // Checker state with no reset input starts from declaration initial values
 // (simulation only).
 /* verilator lint_off PROCASSINIT */
@@ -26,6 +28,7 @@ module fl_cdc_handshake_chk #(
 );
 
     localparam integer MODEL_AW = 2;
+    localparam integer MIN_RST_PULSE = 4;
     localparam integer MODEL_DEPTH = 1 << MODEL_AW;
     // An accepted word reaches dst_valid after SYNC_STAGES+1 dst_clk edges (request
     // synchronizer plus capture), plus one edge of sampling margin.
@@ -36,8 +39,8 @@ module fl_cdc_handshake_chk #(
     int unsigned      pop_cnt;
     int unsigned      src_rst_pulses = 0;
     int unsigned      dst_rst_pulses = 0;
-    logic             src_rst_d = 1'b0;
-    logic             dst_rst_d = 1'b0;
+    int unsigned      src_rst_run = 0;
+    int unsigned      dst_rst_run = 0;
     logic [WIDTH-1:0] model_head;
     logic             push;
     logic             pop;
@@ -47,8 +50,9 @@ module fl_cdc_handshake_chk #(
     assign model_head = model_mem[pop_cnt[MODEL_AW-1:0]];
 
     always_ff @(posedge src_clk) begin
-        src_rst_d <= src_rst;
-        if (src_rst && !src_rst_d) begin
+        src_rst_run <= !src_rst ? 0 :
+            (src_rst_run < MIN_RST_PULSE) ? src_rst_run + 1 : src_rst_run;
+        if (src_rst && src_rst_run == MIN_RST_PULSE - 1) begin
             src_rst_pulses <= src_rst_pulses + 1;
         end
         if (src_rst) begin
@@ -60,8 +64,9 @@ module fl_cdc_handshake_chk #(
     end
 
     always_ff @(posedge dst_clk) begin
-        dst_rst_d <= dst_rst;
-        if (dst_rst && !dst_rst_d) begin
+        dst_rst_run <= !dst_rst ? 0 :
+            (dst_rst_run < MIN_RST_PULSE) ? dst_rst_run + 1 : dst_rst_run;
+        if (dst_rst && dst_rst_run == MIN_RST_PULSE - 1) begin
             dst_rst_pulses <= dst_rst_pulses + 1;
         end
         if (dst_rst) begin

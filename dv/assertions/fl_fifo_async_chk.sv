@@ -7,7 +7,9 @@
 // word within SYNC_STAGES+1 m_clk cycles (sampling margin included), that s_empty
 // is only reported when every pushed word was popped, and m_data stability.
 // One-sided reset is not supported: each side counts its reset pulses and, when
-// both sides are out of reset, the counts must match.
+// both sides are out of reset, the counts must match. A pulse counts once it has
+// lasted MIN_RST_PULSE cycles: a reset synchronizer that starts from random state
+// can show a high run shorter than its stage count before the real reset.
 // Checker state with no reset input starts from declaration initial values
 // (simulation only).
 /* verilator lint_off PROCASSINIT */
@@ -30,6 +32,7 @@ module fl_fifo_async_chk #(
 );
 
     localparam integer MODEL_AW = $clog2(DEPTH) + 1;
+    localparam integer MIN_RST_PULSE = 4;
     localparam integer MODEL_DEPTH = 1 << MODEL_AW;
 
     logic [WIDTH-1:0] model_mem[MODEL_DEPTH];
@@ -37,8 +40,8 @@ module fl_fifo_async_chk #(
     int unsigned      pop_cnt;
     int unsigned      s_rst_pulses = 0;
     int unsigned      m_rst_pulses = 0;
-    logic             s_rst_d = 1'b0;
-    logic             m_rst_d = 1'b0;
+    int unsigned      s_rst_run = 0;
+    int unsigned      m_rst_run = 0;
     logic [WIDTH-1:0] model_head;
     logic             push;
     logic             pop;
@@ -50,8 +53,8 @@ module fl_fifo_async_chk #(
     assign model_head = model_mem[pop_cnt[MODEL_AW-1:0]];
 
     always_ff @(posedge s_clk) begin
-        s_rst_d <= s_rst;
-        if (s_rst && !s_rst_d) begin
+        s_rst_run <= !s_rst ? 0 : (s_rst_run < MIN_RST_PULSE) ? s_rst_run + 1 : s_rst_run;
+        if (s_rst && s_rst_run == MIN_RST_PULSE - 1) begin
             s_rst_pulses <= s_rst_pulses + 1;
         end
         if (s_rst) begin
@@ -63,8 +66,8 @@ module fl_fifo_async_chk #(
     end
 
     always_ff @(posedge m_clk) begin
-        m_rst_d <= m_rst;
-        if (m_rst && !m_rst_d) begin
+        m_rst_run <= !m_rst ? 0 : (m_rst_run < MIN_RST_PULSE) ? m_rst_run + 1 : m_rst_run;
+        if (m_rst && m_rst_run == MIN_RST_PULSE - 1) begin
             m_rst_pulses <= m_rst_pulses + 1;
         end
         if (m_rst) begin

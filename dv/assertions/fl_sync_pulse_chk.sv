@@ -5,7 +5,9 @@
 // (a_dst_spacing, the real limit for slow destinations). Behaviour: every
 // dst_pulse matches an earlier src_pulse (no extra pulse) and every src_pulse has
 // produced its dst_pulse within SYNC_STAGES+2 dst_clk edges (no lost pulse).
-// One-sided reset is flagged by comparing reset pulse counts.
+// One-sided reset is flagged by comparing reset pulse counts; a pulse counts once
+// it has lasted MIN_RST_PULSE cycles (a reset synchronizer that starts from random
+// state can show a high run shorter than its stage count before the real reset).
 // Checker state with no reset input starts from declaration initial values
 // (simulation only).
 /* verilator lint_off PROCASSINIT */
@@ -21,6 +23,7 @@ module fl_sync_pulse_chk #(
 );
 
     localparam integer MIN_SRC_SPACING = 4;
+    localparam integer MIN_RST_PULSE = 4;
     localparam integer MIN_DST_EDGES = 2;
     localparam integer HIST = SYNC_STAGES + 2;
 
@@ -32,12 +35,13 @@ module fl_sync_pulse_chk #(
     int unsigned src_hist[HIST];
     int unsigned src_rst_pulses = 0;
     int unsigned dst_rst_pulses = 0;
-    logic        src_rst_d = 1'b0;
-    logic        dst_rst_d = 1'b0;
+    int unsigned src_rst_run = 0;
+    int unsigned dst_rst_run = 0;
 
     always_ff @(posedge src_clk) begin
-        src_rst_d <= src_rst;
-        if (src_rst && !src_rst_d) begin
+        src_rst_run <= !src_rst ? 0 :
+            (src_rst_run < MIN_RST_PULSE) ? src_rst_run + 1 : src_rst_run;
+        if (src_rst && src_rst_run == MIN_RST_PULSE - 1) begin
             src_rst_pulses <= src_rst_pulses + 1;
         end
         if (src_rst) begin
@@ -51,9 +55,10 @@ module fl_sync_pulse_chk #(
     end
 
     always_ff @(posedge dst_clk) begin
-        dst_rst_d <= dst_rst;
+        dst_rst_run <= !dst_rst ? 0 :
+            (dst_rst_run < MIN_RST_PULSE) ? dst_rst_run + 1 : dst_rst_run;
         dst_edges <= dst_edges + 1;
-        if (dst_rst && !dst_rst_d) begin
+        if (dst_rst && dst_rst_run == MIN_RST_PULSE - 1) begin
             dst_rst_pulses <= dst_rst_pulses + 1;
         end
         if (dst_rst) begin

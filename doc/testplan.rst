@@ -1,0 +1,261 @@
+Flint-DDRC top-level test plan
+==============================
+
+This plan covers the top-level verification environment in ``dv/``: what is checked, by which
+model, which test drives which feature, the functional cover points and the races of the
+statement of work. Unit testbenches, the bound SystemVerilog checkers (``dv/assertions``) and
+the formal proofs (``dv/formal``) have their own pages. Results are in the section "Status".
+
+Environment
+-----------
+
+::
+
+   pyuvm test --> FlEnv
+                   |-- FlAxiAgent x NUM_PORTS: sequencer, FlAxiDriver, FlAxiMonitor
+                   |     (cocotbext-axi AW/W/AR sources and B/R sinks on s_axi_p<k>_,
+                   |      random VALID/READY stalls on every channel)
+                   |-- FlScoreboard <- FlRefModel (memory image, ordering, DECERR, SLVERR)
+                   |-- FlCoverage (cocotb-coverage), FlRaceMonitor
+                   |-- FlApbMaster (APB4 with PSTRB and PPROT)
+                   +-- FlDfiPhy (core clock) -> Ddr4Device (timing, state, refresh, data)
+
+   dv/tb/fl_ddrc_tb.sv: fl_ddrc with its parameters, six AXI4 groups (groups at or above
+   NUM_PORTS tied off), APB4, Q-channels, DFI per phase, packed DFI vectors for the PHY model.
+
+- Build: one Verilator build per configuration (``build/sim/<config>``, both configurations
+  in parallel) of ``dv/tb/fl_ddrc_tb.sv``, the design from ``rtl/fl_ddrc.f`` and every checker of
+  ``dv/assertions``, parameters from ``rtl/cfg/<config>.f`` as ``-G`` values, ``--x-assign
+  unique --x-initial unique``; every test runs with ``+verilator+rand+reset+2`` and
+  ``+verilator+seed+<test seed>``, so every test starts from random initial state. Assertions
+  are on (Verilator default). ``dv/tb/fl_ddrc_tb.vlt`` makes only the wrapper's signals (and the
+  few internal ones a test reads: the active history table, the latency measurement points)
+  visible to Python, instead of cocotb's usual ``--public-flat-rw`` (half the build time), and
+  splits the tree cells' level vectors so that Verilator orders them exactly (without that,
+  combinational checkers saw half-settled values).
+- Assertions and reset: the wrapper runs ``$assertoff`` at time 0 and ``$asserton`` once the
+  core reset input has been low for 32 core cycles (every synchronized reset has then been
+  reached); a later system reset runs ``$assertkill`` at its falling edge (the masters drop
+  their valids at once, the synchronized resets follow a few cycles later) and re-arms the same
+  way. ``tb_assert_on`` shows the state; a test fails if it is not on at the end of a reset. The
+  AXI endpoints are held in reset until the test releases the port's reset.
+- Bound checkers: AXI4 per port, DFI, Q-channel and APB4 protocol checkers
+  (``fl_ddrc_bind``), the common cells' checkers (``fl_cells_bind``), and one rule of the
+  internal interfaces: a WR of write-queue entry i never goes on the command bus while its
+  q_fill is set (the fill RD comes first).
+- Runner: ``python dv/run.py`` runs the model unit tests (pytest), builds, then every test in
+  its own simulation (``-j`` in parallel, default one per core), reads each ``results.xml`` with
+  ``cocotb_tools.check_results.get_results``, prints each test's wall time and ends with
+  ``N passed, N failed``; a missing or empty result is a failure. ``--configs camera_soc
+  doorbell_cam`` (or dash names), ``-t test_a,test_b``, ``--bench`` (the two measurements),
+  ``--seed``, ``--waves`` (FST dump per test), ``--trace-build``, ``--build-root``,
+  ``--coverage``. ``--extra``/``--replace`` put a private source into a private build (bring-up
+  of a unit whose file is missing or under repair); CI never uses them.
+- Clocks: core 2.5 ns, each port 2.0 ns with its own phase offset from the seed, APB 10 ns;
+  ``FL_CORE_PS``, ``FL_PORT_PS``, ``FL_APB_PS`` override them per run.
+- Bring-up in every test: all resets asserted together for 20 APB cycles, released in a
+  random order; the APB writes a short initialization sequence (RESET_HIGH wait 40 nCK,
+  CKE_HIGH wait tXPR + 8 nCK, MR3, MR6, MR5, MR4, MR2, MR1, MR0 with CL and CWL of the timing
+  set, ZQCL, END), the test's register changes, then ``CTRL`` = ctrl_en, ecc_en, ref_en,
+  zq_en, ap_en with init_start; then polls ``STATUS.init_done``. The timing set is the
+  register map's reset set unless a test changes it.
+- Watchdogs: a cycle watchdog over the whole test and a progress watchdog running beside the
+  test (no B or R beat for 20000 core cycles while transactions are outstanding, whatever the
+  test waits on) fail a hung test with the oldest outstanding transactions.
+
+Models
+------
+
+DDR4 device and DFI PHY (``dv/model/fl_ddr4_dev.py``, ``fl_dfi_phy.py``)
+   Decodes the four DFI phases of every core cycle (DFI document encodings), keeps per rank
+   and bank the open row and the clock of every command kind, mode registers, and sparse
+   storage of every beat (DQ and ECC lane) per rank, bank group, bank, row and column.
+   Checks every row of the architecture document's "DRAM timing rules" (RDA/WRA internal
+   precharge included), the state rules (ACT to a closed bank, RD/WR to an open bank,
+   rank commands with every bank closed, nothing between SRE/PDE and the exit), the refresh
+   deadline of every rank from the end of initialization and from each SRX, the CKE rules,
+   the phase rule (one column and one row command per cycle, on different phases), ODT
+   windows, write-data enables at T + tphy_wrlat with their masks (whole-beat masks with ECC
+   on), read-data enables at T + trddata_en, and the programmed initialization sequence
+   (order, values, waits, tXPR). Returns read data with ``dfi_rddata_valid`` exactly
+   tphy_rdlat after each enable; answers ``dfi_init_start``, controller and PHY updates
+   (optional random PHY update requests; the DFI must stay idle and the acknowledge come
+   within 64 cycles plus the longest data latency) and the low-power handshake (no exit
+   while ``dfi_lp_ack`` is high; ``dfi_dram_clk_disable`` only in self-refresh after tCKESR).
+   Injects single- and double-bit flips in storage or on one read's data. A violation fails
+   the test at once with the command, the rule, the parameter and the clocks seen.
+   One rule goes beyond the table: REF, MRS, ZQCS, ZQCL and SRE are refused within tRP of a
+   PRE (explicit or internal) of a bank of the rank, since a bank is closed only once its
+   precharge completes in a DDR4 device; the table lists tRP only from PREA.
+Reference model (``dv/model/fl_ref_model.py``)
+   Byte memory image; per byte the writes that may still be observed. A read must see every
+   write whose B arrived before its AR was issued (or a write ordered after that one: issued
+   after its B, or a later AW of the same port); it may see any other write issued before the
+   beat arrived; the initial value is legal while no write's B preceded the AR. DECERR (zero
+   data, nothing written) for lines at or above MAP_LIMIT; SLVERR for a beat with a byte of an
+   uncorrectable word; a partial write into an uncorrectable word keeps it uncorrectable.
+   FIXED bursts are INCR (architecture document, deviation).
+SECDED model (``dv/model/fl_secded.py``)
+   Extended Hamming code, (72,64) and (39,32). The ECC unit page is not written yet, so the
+   device model does not compare written check bits with it (``ecc_lane_check`` off); the ECC
+   tests flip one or two bits of stored codewords, which is correctable or detectable under
+   every SECDED code.
+Scoreboard (``dv/env/fl_scoreboard.py``)
+   Every B in AW order per port with its BID and BRESP; every R beat per port and ID in AR
+   order: data bytes, RRESP, RLAST, beat count; no response for a lost or unknown
+   transaction; nothing outstanding at the end.
+
+Tests
+-----
+
+Each test is one file in ``dv/tests`` with a fixed named seed (``dv/run.py --list``). All
+run in both configurations except the bandwidth measurement (camera-soc). Backpressure is on
+every channel except in the two measurements.
+
+=================== ===============================================================================
+Test                Feature
+=================== ===============================================================================
+test_smoke          ID, HW_CFG; per port one write and its read after B, one line each
+test_regs           reset values, RW with PSTRB, PSLVERR (unmapped, read-only, non-secure),
+                    IRQ_RAW W1C, refused overlapping MAP0, T_ACTIVE = T_SHADOW after init
+test_bursts         INCR, WRAP (2, 4, 8, 16), FIXED; every size; lengths 1..16 and 256; aligned,
+                    unaligned and line-crossing; read back with the same shape and full lines
+test_strobes        full, single-byte, partial, sparse, zero-strobe beats, no strobe at all;
+                    partial ECC words (read-modify-write)
+test_decerr         MAP_LIMIT programmed low: DECERR reads (zero data) and writes, straddling
+                    bursts, nothing above the limit on the DFI; above 2^MAP_W
+test_id_order       several IDs per port over row hits and conflicts: per-ID R order, B order
+test_row_policy     row hits, row misses, bank conflicts; all three seen on the DFI
+test_refresh        tREFI 1600 nCK, postponement limit 2, ZQCS every 2 refreshes, with row
+                    hits pending; refresh deadline and REF state checked
+test_random         all ports into one 16 KiB footprint, all shapes and strobes, IDs, adaptive
+                    scheduler with a short history period, random PHY update requests
+test_race_drain     reads of lines while they drain (write watermarks 1/0)
+test_race_rmw       partial writes and second writes to four lines from every port
+test_reset_traffic  system reset at a random moment with traffic open, twice; re-init checked
+test_ecc            stored single/double-bit errors, read-path double-bit error, poison on a
+                    partial write to an uncorrectable word, ECC_INJ with 1 and 2 bits
+test_qchannel       port quiesce with a write burst half accepted (denied at the timeout), port
+                    quiesce while idle (AR held, QACTIVE), controller quiesce with the write
+                    buffer non-empty (accepted in self-refresh only, writes in DRAM), wake to the
+                    first DRAM command (target tXS + 16 cycles), data read back
+test_latency        idle row-hit read latency (target 14 + ceil((trddata_en + tphy_rdlat)/4))
+test_bandwidth      DFI read-data utilization, 4 ports of sequential 256-byte reads, refresh on
+                    (target 85 %), camera-soc only
+=================== ===============================================================================
+
+Measurements
+~~~~~~~~~~~~
+
+- Latency: measured where the architecture document ("Data path of a read") defines the
+  statement of work's "excluding the clock crossing": from the core cycle the AR word leaves the
+  port's AR asynchronous FIFO to the core cycle the first R beat enters the R FIFO (internal
+  handshakes of ``fl_axi_port_rd``, made visible by ``fl_ddrc_tb.vlt``), ten samples on
+  different ports and banks; the figure from the AXI AR handshake to the first R handshake
+  (crossings included) is printed beside it. The device model confirms that each sample was a
+  lone row-hit RD. Target at the reset timing set: 14 + ceil((18 + 8) / 4) = 21 cycles.
+- Utilization: phases with ``dfi_rddata_valid`` over all phases in an 8000-cycle window after
+  a 1500-cycle warm-up, at the reset tREFI (two or three refreshes per rank in the window).
+
+Cover points
+------------
+
+Collected per test into ``coverage.json`` (test folder) and merged by the runner into
+``build/sim/coverage.json``.
+
+=========================== =====================================================================
+Cover point                 Bins
+=========================== =====================================================================
+fl.axi.shape                {R, W} x {FIXED, INCR, WRAP}
+fl.axi.len                  {R, W} x {1, 2, 3-4, 5-8, 9-16, 17-64, 65-256}
+fl.axi.size                 {R, W} x {0..4}
+fl.axi.align                {R, W} x {aligned, unaligned, multi_line}
+fl.axi.strobe               full, partial, sparse, zero_beat
+fl.axi.resp                 R.OKAY, R.SLVERR, R.DECERR, W.OKAY, W.DECERR
+fl.axi.id_overlap           a burst issued while its ID is outstanding on its port (R, W)
+fl.dram.cmd                 ACT RD WR PRE PREA REF MRS ZQCS ZQCL SRE SRX PDE PDX
+fl.dram.row                 hit, first_after_act, miss, conflict
+fl.dram.col_phase/row_phase phases 0..3
+fl.dram.turn                RD->WR, WR->RD, rank switch (RD, WR), RDA, WRA
+fl.refresh.postponed        postponed refreshes at each REF, 0..8
+fl.event                    races (below), ecc_ce, ecc_ue, ecc_poison, reset_under_traffic,
+                            phyupd, ctrlupd, refresh_at_limit,
+                            refresh_at_limit_row_hits_pending, self_refresh, power_down
+=========================== =====================================================================
+
+Races of the statement of work
+------------------------------
+
+=============================================================== ================================
+Race                                                            Where
+=============================================================== ================================
+a read that hits a write as that write drains to DRAM           test_race_drain (fails if not
+                                                                observed: rd_during_drain),
+                                                                test_random
+the refresh postponement limit reached while row hits pending   test_refresh (cover
+                                                                refresh_at_limit_row_hits_pending)
+quiesce requested with a burst half accepted, or with the       test_qchannel (port: AW taken,
+write buffer non-empty                                          W held; controller: posted
+                                                                writes in the buffer)
+a partial-write read-modify-write racing a second write to the  test_race_rmw (fails if not
+same line                                                       observed: rmw_second_write),
+                                                                test_random
+an arbiter table switch during a read/write turnaround          test_random (adaptive mode,
+                                                                short history period; cover
+                                                                table_switch_at_turnaround,
+                                                                observed, not required)
+=============================================================== ================================
+
+Not covered yet
+---------------
+
+- Power-down entry and exit, the timing_apply flow at self-refresh, the scrubber, the training
+  read-back, controller update requests (CTRLUPD interval), the urgent display-read latency
+  target (160 cycles), the adaptive-versus-in-order utilization target (8 %).
+- Check bits on the DFI are not compared with an independent code until the ECC unit page
+  defines the code.
+
+Status
+------
+
+Run of ``python dv/run.py --configs camera_soc doorbell_cam`` on the RTL of 2026-12-19 00:14
+(8 cores, shared machine, load about 10): model unit tests 25 passed; builds 239 s (camera-soc)
+and 80 s (doorbell-cam) in parallel; 30 of 31 simulations passed; total 304 s. Wall time per
+test, camera-soc / doorbell-cam, in seconds:
+
+=================== ========== ============ ==========================================
+Test                camera-soc doorbell-cam Result
+=================== ========== ============ ==========================================
+test_smoke          8.0        3.5          pass
+test_regs           19.3       3.5          camera-soc pass; doorbell-cam fails: MAP0
+                                            reset value 0x0A08000A (register map:
+                                            0x0A080000)
+test_bursts         22.2       12.0         pass
+test_strobes        18.7       5.3          pass
+test_decerr         16.1       3.6          pass
+test_id_order       11.0       3.3          pass
+test_row_policy     31.6       5.7          pass
+test_refresh        41.9       6.6          pass
+test_random         33.6       6.1          pass
+test_race_drain     22.4       3.9          pass
+test_race_rmw       24.7       4.5          pass
+test_reset_traffic  34.7       4.3          pass
+test_ecc            22.1       3.0          pass
+test_qchannel       17.5       2.4          pass; wake 158 cycles (bound tXS + 16 = 160)
+test_latency        12.4       2.5          pass; 19 cycles AR FIFO to R FIFO (target 21)
+test_bandwidth      29.3       --           fails: 0.707 DFI read-data utilization
+                                            (target 0.85)
+=================== ========== ============ ==========================================
+
+Known issues:
+
+- test_bandwidth: the four streams start 16 MiB apart, which the reset address map puts in one
+  rank and the same four banks with different rows. In the 8000-cycle window the run shows
+  5651 RD, 1447 ACT, 1381 PRE, 3 REF: about four reads per activation (ROB_DEPTH 64 leaves each
+  stream about 16 lines in flight, four per bank), and four banks bound by tRC (18.5 cycles)
+  give at most 4 x 4 / 18.5 = 0.86 before refresh. The stream placement is unchanged; the
+  target is the statement of work's.
+- Cover points not hit in a full run: fl.dram.cmd PDE/PDX and fl.event power_down, ctrlupd
+  (no test yet, see above); fl.refresh.postponed 3..8 (test_refresh limits postponement to 2);
+  fl.dram.col_phase 1 and 3 (the scheduler put every column command on phase 0 or 2 in these
+  tests).

@@ -1,0 +1,331 @@
+// fl_ddrc_bind: the protocol checkers of fl_ddrc, bound into every fl_ddrc instance by the
+// bind directive at the end of this file (ports connect by name to fl_ddrc's ports and wires).
+// - one fl_axi_chk per AXI port on its port clock, disabled by the raw ARESETn or the port's
+//   synchronized reset;
+// - fl_dfi_chk on the DFI outputs, core clock; latencies from fl_ddrc's wire cfg_timing (the
+//   active timing set driven by u_regs); CKE rules armed by init_done;
+// - fl_qch_chk on the port Q-channels (idle = port_idle of the port) and on the controller
+//   Q-channel (idle = every port idle, queues, write buffer, ROB, scheduler, DFI datapath and
+//   scrubber idle, every rank in self-refresh), on the request after its synchronizer;
+// - fl_apb_chk on the APB4 slave, APB clock;
+// - one rule of the internal interfaces (architecture document, "Transaction queues"): a WR of
+//   write-queue entry i never goes on the command bus while q_fill[i] says that the entry's
+//   next command is its fill RD.
+// Compile with rtl/include on the include path; the common cells' checkers are bound
+// separately by fl_cells_bind.sv.
+module fl_ddrc_bind #(
+    parameter integer NUM_PORTS   = 6,
+    parameter integer AXI_DATA_W  = 128,
+    parameter integer AXI_ID_W    = 8,
+    parameter integer AXI_ADDR_W  = 40,
+    parameter integer PORT_RD_OUT = 16,
+    parameter integer PORT_WR_OUT = 16,
+    parameter integer NUM_RANKS   = 2,
+    parameter integer BG_W        = 2,
+    parameter integer BA_W        = 2,
+    parameter integer WB_LINES    = 32,
+    parameter integer ROB_DEPTH   = 64
+) (
+    // AXI4 ports
+    input wire [NUM_PORTS-1:0]              s_axi_aclk,
+    input wire [NUM_PORTS-1:0]              s_axi_aresetn,
+    input wire [NUM_PORTS-1:0]              port_rst,
+    input wire [NUM_PORTS*AXI_ID_W-1:0]     s_axi_awid,
+    input wire [NUM_PORTS*AXI_ADDR_W-1:0]   s_axi_awaddr,
+    input wire [NUM_PORTS*8-1:0]            s_axi_awlen,
+    input wire [NUM_PORTS*3-1:0]            s_axi_awsize,
+    input wire [NUM_PORTS*2-1:0]            s_axi_awburst,
+    input wire [NUM_PORTS-1:0]              s_axi_awlock,
+    input wire [NUM_PORTS*4-1:0]            s_axi_awcache,
+    input wire [NUM_PORTS*3-1:0]            s_axi_awprot,
+    input wire [NUM_PORTS*4-1:0]            s_axi_awqos,
+    input wire [NUM_PORTS-1:0]              s_axi_awvalid,
+    input wire [NUM_PORTS-1:0]              s_axi_awready,
+    input wire [NUM_PORTS*AXI_DATA_W-1:0]   s_axi_wdata,
+    input wire [NUM_PORTS*AXI_DATA_W/8-1:0] s_axi_wstrb,
+    input wire [NUM_PORTS-1:0]              s_axi_wlast,
+    input wire [NUM_PORTS-1:0]              s_axi_wvalid,
+    input wire [NUM_PORTS-1:0]              s_axi_wready,
+    input wire [NUM_PORTS*AXI_ID_W-1:0]     s_axi_bid,
+    input wire [NUM_PORTS*2-1:0]            s_axi_bresp,
+    input wire [NUM_PORTS-1:0]              s_axi_bvalid,
+    input wire [NUM_PORTS-1:0]              s_axi_bready,
+    input wire [NUM_PORTS*AXI_ID_W-1:0]     s_axi_arid,
+    input wire [NUM_PORTS*AXI_ADDR_W-1:0]   s_axi_araddr,
+    input wire [NUM_PORTS*8-1:0]            s_axi_arlen,
+    input wire [NUM_PORTS*3-1:0]            s_axi_arsize,
+    input wire [NUM_PORTS*2-1:0]            s_axi_arburst,
+    input wire [NUM_PORTS-1:0]              s_axi_arlock,
+    input wire [NUM_PORTS*4-1:0]            s_axi_arcache,
+    input wire [NUM_PORTS*3-1:0]            s_axi_arprot,
+    input wire [NUM_PORTS*4-1:0]            s_axi_arqos,
+    input wire [NUM_PORTS-1:0]              s_axi_arurgent,
+    input wire [NUM_PORTS-1:0]              s_axi_arvalid,
+    input wire [NUM_PORTS-1:0]              s_axi_arready,
+    input wire [NUM_PORTS*AXI_ID_W-1:0]     s_axi_rid,
+    input wire [NUM_PORTS*AXI_DATA_W-1:0]   s_axi_rdata,
+    input wire [NUM_PORTS*2-1:0]            s_axi_rresp,
+    input wire [NUM_PORTS-1:0]              s_axi_rlast,
+    input wire [NUM_PORTS-1:0]              s_axi_rvalid,
+    input wire [NUM_PORTS-1:0]              s_axi_rready,
+    // core clock, reset and status
+    input wire                              core_clk,
+    input wire                              core_rst_n,
+    input wire                              rst,
+    input wire                              init_done,
+    input wire [32*16-1:0]                  cfg_timing,
+    input wire [NUM_PORTS-1:0]              port_idle,
+    input wire                              rdq_empty,
+    input wire                              wrq_empty,
+    input wire                              wb_idle,
+    input wire                              rob_empty,
+    input wire                              sched_idle,
+    input wire                              dp_idle,
+    input wire                              scrub_busy,
+    input wire [NUM_RANKS-1:0]              rank_sr,
+    // Q-channels (requests after their synchronizers)
+    input wire [NUM_PORTS-1:0]              s_qreq_n_sync,
+    input wire [NUM_PORTS-1:0]              s_qaccept_n,
+    input wire [NUM_PORTS-1:0]              s_qdeny,
+    input wire [NUM_PORTS-1:0]              s_qactive,
+    input wire                              qreq_n_sync,
+    input wire                              qaccept_n,
+    input wire                              qdeny,
+    input wire                              qactive,
+    // APB4
+    input wire                              apb_pclk,
+    input wire                              apb_presetn,
+    input wire                              apb_rst,
+    input wire                              s_apb_psel,
+    input wire                              s_apb_penable,
+    input wire                              s_apb_pwrite,
+    input wire [11:0]                       s_apb_paddr,
+    input wire [31:0]                       s_apb_pwdata,
+    input wire [3:0]                        s_apb_pstrb,
+    input wire [2:0]                        s_apb_pprot,
+    input wire [31:0]                       s_apb_prdata,
+    input wire                              s_apb_pready,
+    input wire                              s_apb_pslverr,
+    // DFI
+    input wire [17:0]                       dfi_address_p0,
+    input wire [17:0]                       dfi_address_p1,
+    input wire [17:0]                       dfi_address_p2,
+    input wire [17:0]                       dfi_address_p3,
+    input wire [BA_W-1:0]                   dfi_bank_p0,
+    input wire [BA_W-1:0]                   dfi_bank_p1,
+    input wire [BA_W-1:0]                   dfi_bank_p2,
+    input wire [BA_W-1:0]                   dfi_bank_p3,
+    input wire [BG_W-1:0]                   dfi_bg_p0,
+    input wire [BG_W-1:0]                   dfi_bg_p1,
+    input wire [BG_W-1:0]                   dfi_bg_p2,
+    input wire [BG_W-1:0]                   dfi_bg_p3,
+    input wire                              dfi_act_n_p0,
+    input wire                              dfi_act_n_p1,
+    input wire                              dfi_act_n_p2,
+    input wire                              dfi_act_n_p3,
+    input wire [NUM_RANKS-1:0]              dfi_cs_n_p0,
+    input wire [NUM_RANKS-1:0]              dfi_cs_n_p1,
+    input wire [NUM_RANKS-1:0]              dfi_cs_n_p2,
+    input wire [NUM_RANKS-1:0]              dfi_cs_n_p3,
+    input wire [NUM_RANKS-1:0]              dfi_cke_p0,
+    input wire [NUM_RANKS-1:0]              dfi_cke_p1,
+    input wire [NUM_RANKS-1:0]              dfi_cke_p2,
+    input wire [NUM_RANKS-1:0]              dfi_cke_p3,
+    input wire [NUM_RANKS-1:0]              dfi_odt_p0,
+    input wire [NUM_RANKS-1:0]              dfi_odt_p1,
+    input wire [NUM_RANKS-1:0]              dfi_odt_p2,
+    input wire [NUM_RANKS-1:0]              dfi_odt_p3,
+    input wire                              dfi_wrdata_en_p0,
+    input wire                              dfi_wrdata_en_p1,
+    input wire                              dfi_wrdata_en_p2,
+    input wire                              dfi_wrdata_en_p3,
+    input wire                              dfi_rddata_en_p0,
+    input wire                              dfi_rddata_en_p1,
+    input wire                              dfi_rddata_en_p2,
+    input wire                              dfi_rddata_en_p3,
+    // command bus and write queue (internal)
+    input wire                              cmd_col_valid,
+    input wire                              cmd_col_write,
+    input wire [(1 + (($clog2(ROB_DEPTH) > $clog2(WB_LINES)) ? $clog2(ROB_DEPTH) :
+                     $clog2(WB_LINES))) - 1:0] cmd_col_tag,
+    input wire [WB_LINES-1:0]               wq_fill
+);
+
+    localparam integer WB_W  = $clog2(WB_LINES);
+
+    wire core_chk_rst = rst || !core_rst_n;
+    wire apb_chk_rst  = apb_rst || !apb_presetn;
+
+    // ---------------------------------------------------------------- AXI4, one per port
+    genvar gp;
+    generate
+        for (gp = 0; gp < NUM_PORTS; gp = gp + 1) begin : g_axi
+            fl_axi_chk #(
+                .AXI_DATA_W(AXI_DATA_W),
+                .AXI_ID_W  (AXI_ID_W),
+                .AXI_ADDR_W(AXI_ADDR_W),
+                .RD_OUT    (PORT_RD_OUT),
+                .WR_OUT    (PORT_WR_OUT)
+            ) u_axi_chk (
+                .aclk    (s_axi_aclk[gp]),
+                .rst     (port_rst[gp] || !s_axi_aresetn[gp]),
+                .awid    (s_axi_awid[gp*AXI_ID_W +: AXI_ID_W]),
+                .awaddr  (s_axi_awaddr[gp*AXI_ADDR_W +: AXI_ADDR_W]),
+                .awlen   (s_axi_awlen[gp*8 +: 8]),
+                .awsize  (s_axi_awsize[gp*3 +: 3]),
+                .awburst (s_axi_awburst[gp*2 +: 2]),
+                .awlock  (s_axi_awlock[gp]),
+                .awcache (s_axi_awcache[gp*4 +: 4]),
+                .awprot  (s_axi_awprot[gp*3 +: 3]),
+                .awqos   (s_axi_awqos[gp*4 +: 4]),
+                .awvalid (s_axi_awvalid[gp]),
+                .awready (s_axi_awready[gp]),
+                .wdata   (s_axi_wdata[gp*AXI_DATA_W +: AXI_DATA_W]),
+                .wstrb   (s_axi_wstrb[gp*AXI_DATA_W/8 +: AXI_DATA_W/8]),
+                .wlast   (s_axi_wlast[gp]),
+                .wvalid  (s_axi_wvalid[gp]),
+                .wready  (s_axi_wready[gp]),
+                .bid     (s_axi_bid[gp*AXI_ID_W +: AXI_ID_W]),
+                .bresp   (s_axi_bresp[gp*2 +: 2]),
+                .bvalid  (s_axi_bvalid[gp]),
+                .bready  (s_axi_bready[gp]),
+                .arid    (s_axi_arid[gp*AXI_ID_W +: AXI_ID_W]),
+                .araddr  (s_axi_araddr[gp*AXI_ADDR_W +: AXI_ADDR_W]),
+                .arlen   (s_axi_arlen[gp*8 +: 8]),
+                .arsize  (s_axi_arsize[gp*3 +: 3]),
+                .arburst (s_axi_arburst[gp*2 +: 2]),
+                .arlock  (s_axi_arlock[gp]),
+                .arcache (s_axi_arcache[gp*4 +: 4]),
+                .arprot  (s_axi_arprot[gp*3 +: 3]),
+                .arqos   (s_axi_arqos[gp*4 +: 4]),
+                .arurgent(s_axi_arurgent[gp]),
+                .arvalid (s_axi_arvalid[gp]),
+                .arready (s_axi_arready[gp]),
+                .rid     (s_axi_rid[gp*AXI_ID_W +: AXI_ID_W]),
+                .rdata   (s_axi_rdata[gp*AXI_DATA_W +: AXI_DATA_W]),
+                .rresp   (s_axi_rresp[gp*2 +: 2]),
+                .rlast   (s_axi_rlast[gp]),
+                .rvalid  (s_axi_rvalid[gp]),
+                .rready  (s_axi_rready[gp])
+            );
+        end
+    endgenerate
+
+    // ---------------------------------------------------------------- DFI
+    fl_dfi_chk #(
+        .NUM_RANKS(NUM_RANKS),
+        .BG_W     (BG_W),
+        .BA_W     (BA_W)
+    ) u_dfi_chk (
+        .clk             (core_clk),
+        .rst             (core_chk_rst),
+        .init_done       (init_done),
+        .cfg_timing      (cfg_timing),
+        .dfi_address_p0  (dfi_address_p0),
+        .dfi_address_p1  (dfi_address_p1),
+        .dfi_address_p2  (dfi_address_p2),
+        .dfi_address_p3  (dfi_address_p3),
+        .dfi_bank_p0     (dfi_bank_p0),
+        .dfi_bank_p1     (dfi_bank_p1),
+        .dfi_bank_p2     (dfi_bank_p2),
+        .dfi_bank_p3     (dfi_bank_p3),
+        .dfi_bg_p0       (dfi_bg_p0),
+        .dfi_bg_p1       (dfi_bg_p1),
+        .dfi_bg_p2       (dfi_bg_p2),
+        .dfi_bg_p3       (dfi_bg_p3),
+        .dfi_act_n_p0    (dfi_act_n_p0),
+        .dfi_act_n_p1    (dfi_act_n_p1),
+        .dfi_act_n_p2    (dfi_act_n_p2),
+        .dfi_act_n_p3    (dfi_act_n_p3),
+        .dfi_cs_n_p0     (dfi_cs_n_p0),
+        .dfi_cs_n_p1     (dfi_cs_n_p1),
+        .dfi_cs_n_p2     (dfi_cs_n_p2),
+        .dfi_cs_n_p3     (dfi_cs_n_p3),
+        .dfi_cke_p0      (dfi_cke_p0),
+        .dfi_cke_p1      (dfi_cke_p1),
+        .dfi_cke_p2      (dfi_cke_p2),
+        .dfi_cke_p3      (dfi_cke_p3),
+        .dfi_odt_p0      (dfi_odt_p0),
+        .dfi_odt_p1      (dfi_odt_p1),
+        .dfi_odt_p2      (dfi_odt_p2),
+        .dfi_odt_p3      (dfi_odt_p3),
+        .dfi_wrdata_en_p0(dfi_wrdata_en_p0),
+        .dfi_wrdata_en_p1(dfi_wrdata_en_p1),
+        .dfi_wrdata_en_p2(dfi_wrdata_en_p2),
+        .dfi_wrdata_en_p3(dfi_wrdata_en_p3),
+        .dfi_rddata_en_p0(dfi_rddata_en_p0),
+        .dfi_rddata_en_p1(dfi_rddata_en_p1),
+        .dfi_rddata_en_p2(dfi_rddata_en_p2),
+        .dfi_rddata_en_p3(dfi_rddata_en_p3)
+    );
+
+    // ---------------------------------------------------------------- Q-channels
+    wire ctrl_idle = (&port_idle) && rdq_empty && wrq_empty && wb_idle && rob_empty &&
+        sched_idle && dp_idle && !scrub_busy && (&rank_sr);
+
+    fl_qch_chk #(
+        .N(NUM_PORTS)
+    ) u_qch_port_chk (
+        .clk      (core_clk),
+        .rst      (core_chk_rst),
+        .qreq_n   (s_qreq_n_sync),
+        .qaccept_n(s_qaccept_n),
+        .qdeny    (s_qdeny),
+        .qactive  (s_qactive),
+        .idle     (port_idle)
+    );
+
+    fl_qch_chk #(
+        .N(1)
+    ) u_qch_ctrl_chk (
+        .clk      (core_clk),
+        .rst      (core_chk_rst),
+        .qreq_n   (qreq_n_sync),
+        .qaccept_n(qaccept_n),
+        .qdeny    (qdeny),
+        .qactive  (qactive),
+        .idle     (ctrl_idle)
+    );
+
+    // ---------------------------------------------------------------- internal interfaces
+    // The WR tag is the write-buffer line = write-queue entry index.
+    a_wr_not_fill :
+    assert property (@(posedge core_clk) disable iff (core_chk_rst)
+        cmd_col_valid && cmd_col_write |-> !wq_fill[cmd_col_tag[WB_W-1:0]])
+    else $error("fl_ddrc_bind: WR of write-queue entry %0d while its q_fill is set",
+                cmd_col_tag[WB_W-1:0]);
+
+    // ---------------------------------------------------------------- APB4
+    fl_apb_chk #(
+        .ADDR_W(12),
+        .DATA_W(32)
+    ) u_apb_chk (
+        .pclk   (apb_pclk),
+        .rst    (apb_chk_rst),
+        .psel   (s_apb_psel),
+        .penable(s_apb_penable),
+        .pwrite (s_apb_pwrite),
+        .paddr  (s_apb_paddr),
+        .pwdata (s_apb_pwdata),
+        .pstrb  (s_apb_pstrb),
+        .pprot  (s_apb_pprot),
+        .prdata (s_apb_prdata),
+        .pready (s_apb_pready),
+        .pslverr(s_apb_pslverr)
+    );
+
+endmodule
+
+bind fl_ddrc fl_ddrc_bind #(
+    .NUM_PORTS  (NUM_PORTS),
+    .AXI_DATA_W (AXI_DATA_W),
+    .AXI_ID_W   (AXI_ID_W),
+    .AXI_ADDR_W (AXI_ADDR_W),
+    .PORT_RD_OUT(PORT_RD_OUT),
+    .PORT_WR_OUT(PORT_WR_OUT),
+    .NUM_RANKS  (NUM_RANKS),
+    .BG_W       (BG_W),
+    .BA_W       (BA_W),
+    .WB_LINES   (WB_LINES),
+    .ROB_DEPTH  (ROB_DEPTH)
+) u_ddrc_chk (.*);

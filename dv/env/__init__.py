@@ -1,0 +1,1 @@
+"""Flint-DDRC pyuvm environment."""

@@ -1,0 +1,104 @@
+"""One AXI4 burst as the testbench sees it: request fields, per-beat addresses and byte lanes
+(AXI4 address rules), write data and strobes, and the times at which it was issued and
+answered. FIXED bursts are treated as INCR of the same length (architecture document, "Error
+responses": documented deviation)."""
+
+FIXED, INCR, WRAP = 0, 1, 2
+OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
+RESP_NAME = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
+BURST_NAME = {0: "FIXED", 1: "INCR", 2: "WRAP"}
+
+
+class AxiBurst:
+    _seq = 0
+
+    def __init__(self, kind, port, axi_id, addr, nbeats, size, burst=INCR, data=None,
+                 strb=None, qos=0, urgent=0, lock=0, cache=0x3, prot=0, bus_bytes=16):
+        assert kind in ("R", "W")
+        AxiBurst._seq += 1
+        self.seq = AxiBurst._seq
+        self.kind = kind
+        self.port = port
+        self.id = axi_id
+        self.addr = addr
+        self.nbeats = nbeats
+        self.size = size
+        self.burst = burst
+        self.qos = qos
+        self.urgent = urgent
+        self.lock = lock
+        self.cache = cache
+        self.prot = prot
+        self.bus_bytes = bus_bytes
+        self.data = data          # list of ints, one per beat (write)
+        self.strb = strb          # list of ints, one per beat (write)
+        self.t_issue = None       # time the request was handed to the AW/AR source
+        self.t_resp = None        # B time, or time of the last R beat
+        self.t_beats = []
+        self.resp = None          # BRESP, or list of RRESP
+        self.rdata = []
+        self.done = None          # cocotb Event set on completion (driver)
+        self.lost = False         # dropped by a reset
+        self.rec = None           # reference-model write record
+        self.beats = self._beat_addrs()
+
+    # ------------------------------------------------------------------ AXI4 address rules
+    def _beat_addrs(self):
+        nb = 1 << self.size
+        start = self.addr
+        aligned = (start // nb) * nb
+        out = []
+        if self.burst == WRAP:
+            total = nb * self.nbeats
+            lower = (start // total) * total
+            a = start
+            for _ in range(self.nbeats):
+                out.append(a)
+                a += nb
+                if a >= lower + total:
+                    a = lower
+        else:
+            out.append(start)
+            for n in range(1, self.nbeats):
+                out.append(aligned + n * nb)
+        return out
+
+    def lanes(self, n):
+        """(lowest, highest) active byte lane of beat n."""
+        dbb = self.bus_bytes
+        nb = 1 << self.size
+        a = self.beats[n]
+        lo = a % dbb
+        hi = (a // nb) * nb + nb - 1 - (a // dbb) * dbb
+        return lo, hi
+
+    def container(self, n):
+        """Byte lanes of the size-aligned container of beat n (lenient SLVERR scope)."""
+        dbb = self.bus_bytes
+        nb = 1 << self.size
+        a = (self.beats[n] // nb) * nb
+        lo = a % dbb
+        return lo, lo + nb - 1
+
+    def beat_base(self, n):
+        return (self.beats[n] // self.bus_bytes) * self.bus_bytes
+
+    def written_bytes(self):
+        """{byte address: value} of a write (strobed bytes only; later beats win)."""
+        out = {}
+        for n in range(self.nbeats):
+            base = self.beat_base(n)
+            s = self.strb[n]
+            d = self.data[n]
+            lo, hi = self.lanes(n)
+            for j in range(lo, hi + 1):
+                if s >> j & 1:
+                    out[base + j] = (d >> (8 * j)) & 0xFF
+        return out
+
+    def lines(self, off_bits):
+        return sorted({a >> off_bits for a in self.beats})
+
+    def __repr__(self):
+        return (f"{self.kind}[p{self.port} id={self.id:#x} addr={self.addr:#x} len={self.nbeats} "
+                f"size={self.size} {BURST_NAME.get(self.burst, self.burst)} #{self.seq}]")

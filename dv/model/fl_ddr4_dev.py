@@ -1,0 +1,867 @@
+"""DDR4 device model behind the DFI: per-rank and per-bank state, mode registers, sparse
+storage of every beat (data and ECC lane), and a checker for every rule of the architecture
+document, section "DRAM timing rules" (minimum distances, state rules, refresh deadline), the
+phase and CKE rules of the DFI document and the programmed initialization sequence.
+
+Time is in DRAM clocks (nCK): core cycle c, phase p is clock 4c + p. The model is fed one
+decoded DFI phase at a time by the PHY model (fl_dfi_phy) or directly by unit tests; it knows
+nothing about cocotb. A rule violation raises Ddr4Violation (and is kept in .violations) with
+a message naming the command, the rule, the parameter and the clocks seen."""
+
+import collections
+
+from . import fl_regmap as rm
+from .fl_secded import FlSecded
+
+BL_HALF = 4
+
+# Command names.
+ACT, RD, WR, PRE, PREA, REF, MRS, ZQCS, ZQCL, SRE, SRX, PDE, PDX, NOP = (
+    "ACT", "RD", "WR", "PRE", "PREA", "REF", "MRS", "ZQCS", "ZQCL", "SRE", "SRX", "PDE", "PDX",
+    "NOP")
+COL_CMDS = (RD, WR)
+RANK_CMDS = (PREA, REF, MRS, ZQCS, ZQCL, SRE, SRX, PDE, PDX)
+
+# Rank states.
+S_RESET, S_CKE_LOW, S_ACTIVE = "reset", "cke-low", "active"
+S_PD, S_SR = "power-down", "self-refresh"
+
+
+class Ddr4Violation(Exception):
+    pass
+
+
+def clk_str(t):
+    return f"nCK {t} (cycle {t >> 2} p{t & 3})"
+
+
+class Bank:
+    __slots__ = ("row", "t_act", "t_pre", "pre_kind", "t_rd", "t_wr", "last_row",
+                 "closed_by_pre", "accessed")
+
+    def __init__(self):
+        self.row = None          # open row or None
+        self.t_act = None
+        self.t_pre = None        # clock of the last precharge (explicit, PREA or internal)
+        self.pre_kind = None
+        self.t_rd = None
+        self.t_wr = None
+        self.last_row = None
+        self.closed_by_pre = False
+        self.accessed = False
+
+
+class Rank:
+    def __init__(self, nbank, nbg):
+        self.state = S_RESET
+        self.banks = [Bank() for _ in range(nbank)]
+        self.t = {}                          # last clock of each rank-level / any command
+        self.t_act_g = [None] * nbg
+        self.t_rd_g = [None] * nbg
+        self.t_wr_g = [None] * nbg
+        self.acts = collections.deque(maxlen=4)
+        self.mr = {}
+        self.t_cke_high = None
+        self.t_ref0 = None                   # refresh deadline origin (end of init or SRX)
+        self.ref_count = 0
+        self.ref_deadline = None
+        self.first_cmd_after_cke = True
+
+
+class Ddr4Device:
+    def __init__(self, cfg, timing=None, log=None):
+        self.cfg = cfg
+        self.log = log
+        self.nbg = 1 << cfg.BG_W
+        self.nba = 1 << cfg.BA_W
+        self.nbank = self.nbg * self.nba
+        self.secded = FlSecded(cfg.DQ_W)
+        self.lane_w = cfg.DFI_LANE_W
+        self.lane_bytes = cfg.LANE_BYTES
+        self.lane_mask = (1 << self.lane_w) - 1
+        self.dq_mask = (1 << cfg.DQ_W) - 1
+        self.mask_expand = []
+        for m in range(1 << self.lane_bytes):
+            v = 0
+            for b in range(self.lane_bytes):
+                if m >> b & 1:
+                    v |= 0xFF << (8 * b)
+            self.mask_expand.append(v)
+        self.timing = dict(timing) if timing else rm.timing_reset(cfg.DEVICE_X16)
+        self.init_seq = []
+        self.ref_en = True
+        self.postpone = 8
+        self.ecc_en = True
+        self.ecc_check = False       # compare written check bits with the SECDED model
+        self.check_pre_before_rank_cmd = True
+        self.check_odt = True
+        self.raise_on_violation = True
+        self.max_violations = 20
+        self.violations = []
+        self.listeners = []          # callables(event dict) for coverage and race tracking
+        self.storage = {}
+        self.stats = collections.Counter()
+        self.history = collections.deque(maxlen=16)
+        self.transient_flips = {}    # (key, beat) -> [flip mask, remaining reads]
+        self._pc = []
+        self.reset_all()
+
+    # ------------------------------------------------------------------ configuration
+    def configure(self, timing=None, init_seq=None, ref_en=None, postpone=None, ecc_en=None):
+        if timing is not None:
+            self.timing = dict(timing)
+        if init_seq is not None:
+            self.init_seq = list(init_seq)
+        if ref_en is not None:
+            self.ref_en = ref_en
+        if postpone is not None:
+            self.postpone = min(postpone, 8)
+        if ecc_en is not None:
+            self.ecc_en = ecc_en
+
+    def reset_all(self):
+        """System reset (and DRAM RESET_n low): state and contents are lost."""
+        self.ranks = [Rank(self.nbank, self.nbg) for _ in range(self.cfg.NUM_RANKS)]
+        self.storage = {}
+        self.reset_n = 0
+        self.cke = [0] * self.cfg.NUM_RANKS
+        self.t_last_rd = None        # (clock, rank, bg)
+        self.t_last_wr = None
+        self.rd_jobs = collections.deque()    # expected rddata_en: [start clock, job, k]
+        self.wr_jobs = collections.deque()    # expected wrdata_en
+        self.odt_windows = [collections.deque() for _ in range(self.cfg.NUM_RANKS)]
+        self.pending_wr = []                  # WR jobs whose data has not arrived yet
+        self.init_step = 0
+        self.init_sub = 0
+        self.init_t_prev = None
+        self.init_wait = 0
+        self.init_tail = 0
+        self.init_done = False
+        self.init_end_clock = None
+        self.init_active = False
+        self.wr_seq = 0
+
+    def start_init(self):
+        """Arm the initialization checker for the programmed sequence (after system reset)."""
+        self.init_active = True
+        self.init_step = 0
+        self.init_sub = 0
+        self.init_t_prev = None
+        self.init_wait = 0
+        self.init_tail = 0
+        self.init_done = False
+        # Refresh deadlines run from the end of the (new) initialization only.
+        for rk in self.ranks:
+            rk.t_ref0 = None
+            rk.ref_count = 0
+            rk.ref_deadline = None
+        if self.init_seq:
+            self._init_skip()
+
+    # ------------------------------------------------------------------ reporting
+    def violation(self, msg):
+        self.violations.append(msg)
+        if self.log:
+            self.log.error("DDR4 model: %s", msg)
+        if self.raise_on_violation and len(self.violations) <= self.max_violations:
+            raise Ddr4Violation(msg)
+
+    def _emit(self, ev):
+        for f in self.listeners:
+            f(ev)
+
+    def _min(self, tb, ta, need, rule, param, desc, adesc):
+        if ta is None:
+            return
+        if tb - ta < need:
+            self.violation(f"{desc} at {clk_str(tb)} violates {rule} {param} = {need}: "
+                           f"{adesc} at {clk_str(ta)}, distance {tb - ta}")
+
+    # ------------------------------------------------------------------ storage
+    def line_key(self, rank, bg, ba, row, col):
+        return (rank, bg, ba, row, col >> 3)
+
+    def default_beat(self):
+        return self.secded.encode(0) << self.cfg.DQ_W
+
+    def read_line(self, key):
+        line = self.storage.get(key)
+        if line is None:
+            return [self.default_beat()] * 8
+        return list(line)
+
+    def write_beat(self, key, beat, value, mask):
+        line = self.storage.get(key)
+        if line is None:
+            line = [self.default_beat()] * 8
+            self.storage[key] = line
+        keep = self.mask_expand[mask]
+        line[beat] = (line[beat] & keep) | (value & ~keep & self.lane_mask)
+
+    def peek_beat(self, rank, bg, ba, row, col_beat):
+        """(data, ecc) stored at one beat; col_beat = column of the beat."""
+        v = self.read_line((rank, bg, ba, row, col_beat >> 3))[col_beat & 7]
+        return v & self.dq_mask, v >> self.cfg.DQ_W
+
+    def poke_beat(self, rank, bg, ba, row, col_beat, data, ecc=None):
+        if ecc is None:
+            ecc = self.secded.encode(data)
+        key = (rank, bg, ba, row, col_beat >> 3)
+        self.write_beat(key, col_beat & 7, (ecc << self.cfg.DQ_W) | data, 0)
+
+    def flip_stored(self, rank, bg, ba, row, col_beat, flip):
+        """Persistent bit flips (lane bit positions: DQ at 0.., ECC lane at DQ_W..)."""
+        key = (rank, bg, ba, row, col_beat >> 3)
+        line = self.storage.get(key)
+        if line is None:
+            line = [self.default_beat()] * 8
+            self.storage[key] = line
+        line[col_beat & 7] ^= flip & self.lane_mask
+
+    def flip_next_read(self, rank, bg, ba, row, col_beat, flip, count=1):
+        """Transient flips on the next `count` reads of one beat (stored data unchanged)."""
+        self.transient_flips[((rank, bg, ba, row, col_beat >> 3), col_beat & 7)] = [flip, count]
+
+    # ------------------------------------------------------------------ phase input
+    def phase(self, t, reset_n, cke, cs_n, act_n, addr, bg, ba, odt):
+        """One DRAM clock of the command group. cke, cs_n, odt are per-rank bit vectors."""
+        if reset_n != self.reset_n:
+            if not reset_n:
+                self.reset_all()
+                if self.init_active:
+                    self.start_init()
+                return []
+            self.reset_n = 1
+            self._init_event(t, "RESET_HIGH", None)
+        if not self.reset_n:
+            if (~cs_n) & ((1 << self.cfg.NUM_RANKS) - 1):
+                self.violation(f"command (cs_n={cs_n:b}) at {clk_str(t)} while DRAM RESET_n is low")
+            return []
+        self._pc = []
+        nr = self.cfg.NUM_RANKS
+        for r in range(nr):
+            ck = (cke >> r) & 1
+            sel = not ((cs_n >> r) & 1)
+            cmd = self._decode(act_n, addr) if sel else None
+            if ck != self.cke[r]:
+                self._cke_edge(t, r, ck, cmd)
+                self.cke[r] = ck
+            elif sel:
+                self._command(t, r, cmd, bg, ba, addr)
+        self._check_odt(t, odt)
+        return self._pc
+
+    def _decode(self, act_n, a):
+        if not act_n:
+            return ACT
+        ras, cas, we = (a >> 16) & 1, (a >> 15) & 1, (a >> 14) & 1
+        if ras and not cas:
+            return WR if not we else RD
+        if not ras and cas and not we:
+            return PREA if (a >> 10) & 1 else PRE
+        if not ras and not cas and we:
+            return REF
+        if not ras and not cas and not we:
+            return MRS
+        if ras and cas and not we:
+            return ZQCL if (a >> 10) & 1 else ZQCS
+        if ras and cas and we:
+            return NOP
+        return f"RFU(ras={ras},cas={cas},we={we})"
+
+    # ------------------------------------------------------------------ CKE
+    def _cke_edge(self, t, r, ck, cmd):
+        rk = self.ranks[r]
+        if cmd not in (None, NOP, REF):
+            self.violation(f"rank {r}: CKE {'rise' if ck else 'fall'} at {clk_str(t)} together "
+                           f"with {cmd}: CKE changes only with SRE, SRX, PDE, PDX or at init")
+            return
+        if not ck:
+            if cmd == REF:
+                if rk.state != S_ACTIVE:
+                    self.violation(f"rank {r}: SRE at {clk_str(t)} in state {rk.state}")
+                    return
+                self._rank_cmd_checks(t, r, SRE)
+                rk.state = S_SR
+                rk.t[SRE] = t
+                rk.ref_deadline = None
+                self._record(t, r, SRE)
+            else:
+                if rk.state != S_ACTIVE:
+                    self.violation(f"rank {r}: CKE fall (PDE) at {clk_str(t)} in state {rk.state}")
+                    return
+                self._rank_cmd_checks(t, r, PDE)
+                rk.state = S_PD
+                rk.t[PDE] = t
+                self._record(t, r, PDE)
+            return
+        if cmd == REF:
+            self.violation(f"rank {r}: REF at {clk_str(t)} with CKE rising: REF needs CKE high "
+                           f"on the previous and this clock")
+            return
+        if rk.state == S_CKE_LOW or rk.state == S_RESET:
+            rk.state = S_ACTIVE
+            rk.t_cke_high = t
+            rk.first_cmd_after_cke = True
+            self._init_event(t, "CKE_HIGH", r)
+        elif rk.state == S_SR:
+            self._min(t, rk.t.get(SRE), self.timing["CKESR"], "SRE -> SRX same rank",
+                      "tCKESR", f"rank {r}: SRX", "SRE")
+            self._any_rules(t, r, SRX)
+            rk.state = S_ACTIVE
+            rk.t[SRX] = t
+            rk.t_ref0 = t
+            rk.ref_count = 0
+            self._update_deadline(rk)
+            self._record(t, r, SRX)
+        elif rk.state == S_PD:
+            self._min(t, rk.t.get(PDE), self.timing["CKE"], "PDE -> PDX same rank", "tCKE",
+                      f"rank {r}: PDX", "PDE")
+            self._any_rules(t, r, PDX)
+            rk.state = S_ACTIVE
+            rk.t[PDX] = t
+            self._record(t, r, PDX)
+        else:
+            self.violation(f"rank {r}: CKE rise at {clk_str(t)} in state {rk.state}")
+
+    # ------------------------------------------------------------------ commands
+    def _record(self, t, r, cmd, **kw):
+        self.stats[cmd] += 1
+        self._pc.append(cmd)
+        ev = {"t": t, "rank": r, "cmd": cmd}
+        ev.update(kw)
+        self.history.append(ev)
+        self._emit(ev)
+
+    def _any_rules(self, t, r, cmd):
+        """Rules whose second command is any command to the rank."""
+        rk = self.ranks[r]
+        d = f"rank {r}: {cmd}"
+        tm = self.timing
+        self._min(t, rk.t.get(REF), tm["RFC"], "REF -> any same rank", "tRFC", d, "REF")
+        if cmd == MRS:
+            self._min(t, rk.t.get(MRS), tm["MRD"], "MRS -> MRS same rank", "tMRD", d, "MRS")
+        else:
+            self._min(t, rk.t.get(MRS), tm["MOD"], "MRS -> any other same rank", "tMOD", d,
+                      "MRS")
+        self._min(t, rk.t.get(ZQCS), tm["ZQCS"], "ZQCS -> any same rank", "tZQCS", d, "ZQCS")
+        self._min(t, rk.t.get(ZQCL), tm["ZQCL"], "ZQCL -> any same rank", "tZQCL", d, "ZQCL")
+        if cmd == RD:
+            self._min(t, rk.t.get(SRX), tm["XSDLL"], "SRX -> RD same rank", "tXSDLL", d, "SRX")
+        else:
+            self._min(t, rk.t.get(SRX), tm["XS"], "SRX -> any but RD same rank", "tXS", d, "SRX")
+        self._min(t, rk.t.get(PDX), tm["XP"], "PDX -> any same rank", "tXP", d, "PDX")
+        if rk.first_cmd_after_cke and rk.t_cke_high is not None:
+            rk.first_cmd_after_cke = False
+            self._min(t, rk.t_cke_high, tm["XPR"], "CKE high -> first command same rank",
+                      "tXPR", d, "CKE rise")
+
+    def _rank_cmd_checks(self, t, r, cmd):
+        """State and timing checks of a rank-level command (all banks closed)."""
+        rk = self.ranks[r]
+        if cmd == REF:
+            self._min(t, rk.t.get(PREA), self.timing["RP"], "PREA -> REF same rank", "tRP",
+                      f"rank {r}: REF", "PREA")
+        if cmd in (REF, MRS, ZQCS, ZQCL, SRE, PDE):
+            open_banks = [b for b, bk in enumerate(rk.banks) if bk.row is not None]
+            if open_banks:
+                self.violation(f"rank {r}: {cmd} at {clk_str(t)} with open banks "
+                               f"{self._bank_names(open_banks)}: needs every bank closed")
+            if self.check_pre_before_rank_cmd and cmd != PDE:
+                for b, bk in enumerate(rk.banks):
+                    if bk.t_pre is not None and t - bk.t_pre < self.timing["RP"]:
+                        self.violation(
+                            f"rank {r}: {cmd} at {clk_str(t)} before bank "
+                            f"{self._bank_names([b])} finished precharging: {bk.pre_kind} at "
+                            f"{clk_str(bk.t_pre)}, distance {t - bk.t_pre}, tRP = "
+                            f"{self.timing['RP']} (PRE -> {cmd}: a bank is closed once its "
+                            f"precharge completes; DDR4 device rule, not a row of the table)")
+                        break
+        self._any_rules(t, r, cmd)
+
+    def _bank_names(self, banks):
+        return ", ".join(f"bg{b // self.nba} ba{b % self.nba}" for b in banks)
+
+    def _command(self, t, r, cmd, bg, ba, a):
+        rk = self.ranks[r]
+        if rk.state in (S_PD, S_SR):
+            self.violation(f"rank {r}: {cmd} at {clk_str(t)} while the rank is in {rk.state}")
+            return
+        if rk.state != S_ACTIVE:
+            self.violation(f"rank {r}: {cmd} at {clk_str(t)} before CKE was raised ({rk.state})")
+            return
+        if cmd == NOP:
+            return
+        if cmd.startswith("RFU"):
+            self.violation(f"rank {r}: reserved command encoding {cmd} at {clk_str(t)}")
+            return
+        if self.init_active and not self.init_done:
+            self._init_event(t, cmd, r, bg=bg, ba=ba, addr=a)
+        b = bg * self.nba + ba
+        if cmd == ACT:
+            self._act(t, r, b, bg, ba, a)
+        elif cmd in COL_CMDS:
+            self._col(t, r, b, bg, ba, a, cmd)
+        elif cmd == PRE:
+            self._pre(t, r, b, explicit=True)
+        elif cmd == PREA:
+            self._rank_cmd_checks(t, r, PREA)
+            for bb in range(self.nbank):
+                self._pre_checks(t, r, bb, "PREA")
+            for bk in rk.banks:
+                if bk.row is not None:
+                    bk.row = None
+                    bk.closed_by_pre = False
+                bk.t_pre = t
+                bk.pre_kind = "PREA"
+            rk.t[PREA] = t
+            self._record(t, r, PREA)
+        elif cmd == REF:
+            self._rank_cmd_checks(t, r, REF)
+            late = None
+            if rk.t_ref0 is not None:
+                due = (t - rk.t_ref0) // self.timing["REFI"]
+                late = due - rk.ref_count
+            rk.t[REF] = t
+            rk.ref_count += 1
+            self._update_deadline(rk)
+            self._record(t, r, REF, postponed=late)
+        elif cmd == MRS:
+            self._rank_cmd_checks(t, r, MRS)
+            mr = (bg << self.cfg.BA_W) | ba
+            rk.mr[mr] = a
+            rk.t[MRS] = t
+            self._record(t, r, MRS, mr=mr, value=a)
+        elif cmd in (ZQCS, ZQCL):
+            self._rank_cmd_checks(t, r, cmd)
+            rk.t[cmd] = t
+            self._record(t, r, cmd)
+        else:
+            self.violation(f"rank {r}: unexpected {cmd} at {clk_str(t)}")
+
+    def _act(self, t, r, b, bg, ba, a):
+        rk = self.ranks[r]
+        bk = rk.banks[b]
+        tm = self.timing
+        d = f"rank {r} bg{bg} ba{ba}: ACT"
+        if bk.row is not None:
+            self.violation(f"{d} at {clk_str(t)} to an open bank (row {bk.row:#x}): ACT only to "
+                           f"a closed bank")
+        row = a & ((1 << self.cfg.ROW_W) - 1)
+        if a >> self.cfg.ROW_W:
+            self.violation(f"{d} at {clk_str(t)}: row address {a:#x} wider than ROW_W")
+        self._min(t, bk.t_act, tm["RC"], "ACT -> ACT same bank", "tRC", d, "ACT")
+        self._min(t, bk.t_pre, tm["RP"], f"{bk.pre_kind or 'PRE'} -> ACT same bank", "tRP", d,
+                  bk.pre_kind or "PRE")
+        self._min(t, rk.t_act_g[bg], tm["RRD_L"], "ACT -> ACT same rank, same group", "tRRD_L",
+                  d, "ACT")
+        for g in range(self.nbg):
+            if g != bg:
+                self._min(t, rk.t_act_g[g], tm["RRD_S"], "ACT -> ACT same rank, other group",
+                          "tRRD_S", d, f"ACT (bg{g})")
+        if len(rk.acts) == 4:
+            self._min(t, rk.acts[0], tm["FAW"], "any 4 ACT -> 5th ACT same rank", "tFAW", d,
+                      "first of the four ACTs")
+        self._any_rules(t, r, ACT)
+        kind = "conflict" if (bk.closed_by_pre and bk.last_row is not None
+                              and bk.last_row != row) else "miss"
+        bk.row = row
+        bk.last_row = row
+        bk.t_act = t
+        bk.accessed = False
+        bk.closed_by_pre = False
+        rk.t_act_g[bg] = t
+        rk.acts.append(t)
+        rk.t[ACT] = t
+        self._record(t, r, ACT, bg=bg, ba=ba, row=row, kind=kind)
+
+    def _col(self, t, r, b, bg, ba, a, cmd):
+        rk = self.ranks[r]
+        bk = rk.banks[b]
+        tm = self.timing
+        ap = (a >> 10) & 1
+        d = f"rank {r} bg{bg} ba{ba}: {cmd}{'A' if ap else ''}"
+        if bk.row is None:
+            self.violation(f"{d} at {clk_str(t)} to a closed bank: RD/WR only to an open bank")
+            return
+        col = a & 0x3FF
+        if col & 7:
+            self.violation(f"{d} at {clk_str(t)}: column {col:#x} has A2..A0 set (BL8 bursts are "
+                           f"line aligned)")
+        if not (a >> 12) & 1:
+            self.violation(f"{d} at {clk_str(t)}: A12 (BC_n) low, burst chop is not used")
+        self._min(t, bk.t_act, tm["RCD"], f"ACT -> {cmd} same bank", "tRCD", d, "ACT")
+        ccd_l, ccd_s = tm["CCD_L"], tm["CCD_S"]
+        rtrs = BL_HALF + tm["RTRS"]
+        if cmd == RD:
+            self._min(t, rk.t_rd_g[bg], ccd_l, "RD -> RD same rank, same group", "tCCD_L", d, "RD")
+            for g in range(self.nbg):
+                if g != bg:
+                    self._min(t, rk.t_rd_g[g], ccd_s, "RD -> RD same rank, other group", "tCCD_S",
+                              d, f"RD (bg{g})")
+            wtr = tm["CWL"] + BL_HALF
+            self._min(t, rk.t_wr_g[bg], wtr + tm["WTR_L"], "WR -> RD same rank, same group",
+                      "CWL + BL/2 + tWTR_L", d, "WR")
+            for g in range(self.nbg):
+                if g != bg:
+                    self._min(t, rk.t_wr_g[g], wtr + tm["WTR_S"],
+                              "WR -> RD same rank, other group", "CWL + BL/2 + tWTR_S", d,
+                              f"WR (bg{g})")
+            for r2, rk2 in enumerate(self.ranks):
+                if r2 != r:
+                    self._min(t, rk2.t.get(RD), rtrs, "RD -> RD other rank", "BL/2 + tRTRS", d,
+                              f"RD (rank {r2})")
+                    self._min(t, rk2.t.get(WR),
+                              max(ccd_s, tm["CWL"] + BL_HALF + tm["RTRS"] - tm["CL"]),
+                              "WR -> RD other rank", "max(tCCD_S, CWL + BL/2 + tRTRS - CL)", d,
+                              f"WR (rank {r2})")
+        else:
+            self._min(t, rk.t_wr_g[bg], ccd_l, "WR -> WR same rank, same group", "tCCD_L", d, "WR")
+            for g in range(self.nbg):
+                if g != bg:
+                    self._min(t, rk.t_wr_g[g], ccd_s, "WR -> WR same rank, other group", "tCCD_S",
+                              d, f"WR (bg{g})")
+            for r2, rk2 in enumerate(self.ranks):
+                self._min(t, rk2.t.get(RD), tm["RTW"], "RD -> WR any rank", "tRTW", d,
+                          f"RD (rank {r2})")
+                if r2 != r:
+                    self._min(t, rk2.t.get(WR), rtrs, "WR -> WR other rank", "BL/2 + tRTRS", d,
+                              f"WR (rank {r2})")
+        self._any_rules(t, r, cmd)
+        hit = bk.accessed
+        bk.accessed = True
+        if cmd == RD:
+            bk.t_rd = t
+            rk.t_rd_g[bg] = t
+        else:
+            bk.t_wr = t
+            rk.t_wr_g[bg] = t
+        rk.t[cmd] = t
+        key = (r, bg, ba, bk.row, col >> 3)
+        prev_dir = self.t_last_rd if cmd == WR else self.t_last_wr
+        self._record(t, r, cmd, bg=bg, ba=ba, row=bk.row, col=col, ap=ap, hit=hit, key=key)
+        if cmd == RD:
+            self.t_last_rd = (t, r, bg)
+            self._start_read(t, key)
+        else:
+            self.t_last_wr = (t, r, bg)
+            self._start_write(t, r, key)
+        if ap:
+            t_ipre = t + (tm["RTP"] if cmd == RD else tm["CWL"] + BL_HALF + tm["WR"])
+            self._pre_checks(t_ipre, r, b, f"{cmd}A internal PRE")
+            bk.row = None
+            bk.closed_by_pre = False
+            bk.t_pre = t_ipre
+            bk.pre_kind = f"{cmd}A internal PRE"
+        del prev_dir
+
+    def _pre_checks(self, t, r, b, what):
+        rk = self.ranks[r]
+        bk = rk.banks[b]
+        if bk.row is None and what == "PREA":
+            return
+        tm = self.timing
+        d = f"rank {r} {self._bank_names([b])}: {what}"
+        self._min(t, bk.t_act, tm["RAS"], "ACT -> PRE same bank", "tRAS", d, "ACT")
+        self._min(t, bk.t_rd, tm["RTP"], "RD -> PRE same bank", "tRTP", d, "RD")
+        self._min(t, bk.t_wr, tm["CWL"] + BL_HALF + tm["WR"], "WR -> PRE same bank",
+                  "CWL + BL/2 + tWR", d, "WR")
+
+    def _pre(self, t, r, b, explicit):
+        rk = self.ranks[r]
+        bk = rk.banks[b]
+        if bk.row is None:
+            # Precharge of an idle bank is a no-operation in DDR4.
+            self._any_rules(t, r, PRE)
+            self._record(t, r, PRE, bg=b // self.nba, ba=b % self.nba, idle=True)
+            return
+        self._pre_checks(t, r, b, "PRE")
+        self._any_rules(t, r, PRE)
+        bk.row = None
+        bk.closed_by_pre = True
+        bk.t_pre = t
+        bk.pre_kind = "PRE"
+        rk.t[PRE] = t
+        self._record(t, r, PRE, bg=b // self.nba, ba=b % self.nba, idle=False)
+
+    # ------------------------------------------------------------------ refresh deadline
+    def _update_deadline(self, rk):
+        if not self.ref_en or rk.t_ref0 is None or rk.state == S_SR:
+            rk.ref_deadline = None
+            return
+        rk.ref_deadline = rk.t_ref0 + (rk.ref_count + self.postpone + 1) * self.timing["REFI"]
+
+    def check_deadlines(self, t):
+        """Refresh deadline: at clock t, REFs since T0 >= floor((t - T0) / tREFI) - P."""
+        for r, rk in enumerate(self.ranks):
+            if rk.ref_deadline is not None and t >= rk.ref_deadline:
+                dl = rk.ref_deadline
+                rk.ref_deadline = None
+                self.violation(
+                    f"rank {r}: refresh deadline missed at {clk_str(dl)}: {rk.ref_count} REF "
+                    f"since T0 = {clk_str(rk.t_ref0)}, floor((T - T0) / tREFI) - P = "
+                    f"{(dl - rk.t_ref0) // self.timing['REFI'] - self.postpone} "
+                    f"(tREFI = {self.timing['REFI']}, P = {self.postpone})")
+
+    def next_deadline(self):
+        d = [rk.ref_deadline for rk in self.ranks if rk.ref_deadline is not None]
+        return min(d) if d else None
+
+    # ------------------------------------------------------------------ init sequence
+    def _init_skip(self):
+        """Advance over WAIT entries, note END."""
+        while self.init_step < len(self.init_seq):
+            e = self.init_seq[self.init_step]
+            op = (e >> 28) & 0xF
+            if op == rm.OP_WAIT:
+                self.init_wait += e & 0xFFFFFF
+                self.init_step += 1
+                continue
+            if op == rm.OP_END:
+                self.init_step = len(self.init_seq)
+            break
+        if self.init_step >= len(self.init_seq) and not self.init_done:
+            self._finish_init()
+
+    def _finish_init(self):
+        self.init_done = True
+        t_end = (self.init_t_prev or 0) + max(self.init_wait, self.init_tail)
+        self.init_end_clock = t_end
+        for rk in self.ranks:
+            rk.t_ref0 = t_end
+            rk.ref_count = 0
+            self._update_deadline(rk)
+
+    def _init_event(self, t, what, r, bg=0, ba=0, addr=0):
+        if not self.init_active or self.init_done:
+            return
+        if self.init_step >= len(self.init_seq):
+            return
+        e = self.init_seq[self.init_step]
+        op, arg, val = (e >> 28) & 0xF, (e >> 24) & 0xF, e & 0xFFFFFF
+        ranks = list(range(self.cfg.NUM_RANKS))
+        exp = {rm.OP_RESET_HIGH: "RESET_HIGH", rm.OP_CKE_HIGH: "CKE_HIGH", rm.OP_MRS: MRS,
+               rm.OP_ZQCL: ZQCL}.get(op, f"op {op:#x}")
+        step = f"init entry {self.init_step} ({exp})"
+        if what != exp:
+            self.violation(f"init sequence: {what} (rank {r}) at {clk_str(t)}, expected {step}")
+            return
+        if self.init_sub == 0 and self.init_t_prev is not None:
+            if t - self.init_t_prev < self.init_wait:
+                self.violation(f"init sequence: {step} at {clk_str(t)} only "
+                               f"{t - self.init_t_prev} nCK after the previous step, programmed "
+                               f"wait {self.init_wait}")
+        if op == rm.OP_RESET_HIGH:
+            self.init_t_prev, self.init_wait = t, val
+            self.init_tail = 0
+            self.init_step += 1
+        elif op == rm.OP_CKE_HIGH:
+            targets = [x for x in ranks if arg >> x & 1]
+            if r not in targets:
+                self.violation(f"init sequence: CKE of rank {r} raised at {clk_str(t)}, not in "
+                               f"the mask {arg:#x} of {step}")
+            self.init_sub += 1
+            if self.init_sub >= len(targets):
+                self.init_sub = 0
+                self.init_t_prev, self.init_wait = t, val
+                self.init_tail = 0
+                self.init_step += 1
+        elif op == rm.OP_MRS:
+            exp_rank = ranks[self.init_sub]
+            mr = (bg << self.cfg.BA_W) | ba
+            if r != exp_rank or mr != arg or addr != (val & 0x3FFFF):
+                self.violation(f"init sequence: MRS rank {r} MR{mr} value {addr:#x} at "
+                               f"{clk_str(t)}, expected {step}: rank {exp_rank} MR{arg} value "
+                               f"{val & 0x3FFFF:#x}")
+            self.init_sub += 1
+            if self.init_sub >= len(ranks):
+                self.init_sub = 0
+                self.init_t_prev, self.init_wait = t, 0
+                self.init_tail = self.timing["MOD"]
+                self.init_step += 1
+        elif op == rm.OP_ZQCL:
+            exp_rank = ranks[self.init_sub]
+            if r != exp_rank:
+                self.violation(f"init sequence: ZQCL to rank {r} at {clk_str(t)}, expected "
+                               f"rank {exp_rank} ({step})")
+            self.init_sub += 1
+            if self.init_sub >= len(ranks):
+                self.init_sub = 0
+                self.init_t_prev, self.init_wait = t, 0
+                self.init_tail = self.timing["ZQCL"]
+                self.init_step += 1
+        self._init_skip()
+
+    # ------------------------------------------------------------------ data: writes
+    def _start_write(self, t, r, key):
+        job = {"t": t, "key": key, "k": 0, "seq": self.wr_seq, "beats": [None] * 8}
+        self.wr_seq += 1
+        self.wr_jobs.append(job)
+        self.pending_wr.append(job)
+        cwl = self.timing["CWL"]
+        self.odt_windows[r].append((t + cwl - 2, t + cwl + 5))
+
+    def wrdata_phase(self, t, data, mask):
+        """A phase with dfi_wrdata_en high: two beats of data and mask."""
+        if not self.wr_jobs:
+            self.violation(f"dfi_wrdata_en at {clk_str(t)} with no WR expecting data")
+            return
+        job = self.wr_jobs[0]
+        exp = job["t"] + self.timing["PHY_WRLAT"] + job["k"]
+        if t != exp:
+            self.violation(f"dfi_wrdata_en at {clk_str(t)}: the WR at {clk_str(job['t'])} expects "
+                           f"its phase {job['k']} at {clk_str(exp)} (T + tphy_wrlat + k, "
+                           f"tphy_wrlat = {self.timing['PHY_WRLAT']})")
+        lb = self.lane_bytes
+        allm = (1 << lb) - 1
+        for i in range(2):
+            beat = 2 * job["k"] + i
+            v = (data >> (i * self.lane_w)) & self.lane_mask
+            m = (mask >> (i * lb)) & allm
+            if self.ecc_en and m not in (0, allm):
+                self.violation(f"WR at {clk_str(job['t'])} beat {beat}: partial mask {m:#x} with "
+                               f"ECC on (a beat is written whole or masked whole)")
+            if m != allm:
+                ecc = v >> self.cfg.DQ_W
+                if self.ecc_en and self.cfg.ECC_W == 7 and (ecc >> 7) & 1:
+                    self.violation(f"WR at {clk_str(job['t'])} beat {beat}: ECC lane bit 7 set "
+                                   f"(driven 0 with a 7-bit code)")
+                if self.ecc_en and self.ecc_check and not m:
+                    dq = v & self.dq_mask
+                    exp_ecc = self.secded.encode(dq)
+                    if ecc != exp_ecc:
+                        self.violation(f"WR at {clk_str(job['t'])} beat {beat}: check bits "
+                                       f"{ecc:#x} for data {dq:#x}, SECDED model gives "
+                                       f"{exp_ecc:#x}")
+            job["beats"][beat] = (v, m)
+            self.write_beat(job["key"], beat, v, m)
+        self.stats["wr_beats"] += 2
+        job["k"] += 1
+        if job["k"] == 4:
+            self.wr_jobs.popleft()
+            self.pending_wr.remove(job)
+            self._patch_reads(job)
+            self._emit({"t": t, "cmd": "WR_DATA", "key": job["key"], "beats": job["beats"],
+                        "t_cmd": job["t"]})
+
+    def check_wr_overdue(self, t):
+        """Called with the first clock of a cycle already processed: expected enables that were
+        not seen."""
+        if self.wr_jobs:
+            job = self.wr_jobs[0]
+            exp = job["t"] + self.timing["PHY_WRLAT"] + job["k"]
+            if exp < t:
+                self.wr_jobs.popleft()
+                if job in self.pending_wr:
+                    self.pending_wr.remove(job)
+                self.violation(f"WR at {clk_str(job['t'])}: dfi_wrdata_en phase {job['k']} "
+                               f"missing at {clk_str(exp)}")
+        if self.rd_jobs:
+            job = self.rd_jobs[0]
+            exp = job["t"] + self.timing["RDDATA_EN"] + job["k"]
+            if exp < t:
+                self.rd_jobs.popleft()
+                self.violation(f"RD at {clk_str(job['t'])}: dfi_rddata_en phase {job['k']} "
+                               f"missing at {clk_str(exp)}")
+
+    # ------------------------------------------------------------------ data: reads
+    def _start_read(self, t, key):
+        beats = self.read_line(key)
+        job = {"t": t, "key": key, "k": 0, "beats": beats,
+               "wait": [w for w in self.pending_wr if w["key"] == key]}
+        for i in range(8):
+            tf = self.transient_flips.get((key, i))
+            if tf:
+                beats[i] ^= tf[0]
+                tf[1] -= 1
+                if tf[1] <= 0:
+                    del self.transient_flips[(key, i)]
+                self.stats["injected_transient"] += 1
+        self.rd_jobs.append(job)
+
+    def _patch_reads(self, wjob):
+        """Write data of a WR issued before a RD arrived after the RD: apply it to the RD."""
+        for job in self.rd_jobs:
+            if wjob in job["wait"]:
+                job["wait"].remove(wjob)
+                for i, (v, m) in enumerate(wjob["beats"]):
+                    keep = self.mask_expand[m]
+                    job["beats"][i] = (job["beats"][i] & keep) | (v & ~keep & self.lane_mask)
+
+    def rddata_en_phase(self, t):
+        """A phase with dfi_rddata_en high. Returns (clock of return, beat0, beat1)."""
+        if not self.rd_jobs:
+            self.violation(f"dfi_rddata_en at {clk_str(t)} with no RD expecting data")
+            return None
+        job = self.rd_jobs[0]
+        exp = job["t"] + self.timing["RDDATA_EN"] + job["k"]
+        if t != exp:
+            self.violation(f"dfi_rddata_en at {clk_str(t)}: the RD at {clk_str(job['t'])} expects "
+                           f"its phase {job['k']} at {clk_str(exp)} (T + trddata_en + k, "
+                           f"trddata_en = {self.timing['RDDATA_EN']})")
+        if job["wait"]:
+            self.violation(f"RD at {clk_str(job['t'])} returns data before the data of an earlier "
+                           f"WR to the same address reached the PHY")
+        k = job["k"]
+        job["k"] += 1
+        if job["k"] == 4:
+            self.rd_jobs.popleft()
+        self.stats["rd_beats"] += 2
+        return (t + self.timing["PHY_RDLAT"], job["beats"][2 * k], job["beats"][2 * k + 1])
+
+    # ------------------------------------------------------------------ ODT
+    def _check_odt(self, t, odt):
+        if not self.check_odt:
+            return
+        for r in range(self.cfg.NUM_RANKS):
+            w = self.odt_windows[r]
+            while w and w[0][1] < t:
+                w.popleft()
+            exp = any(a <= t <= b for a, b in w)
+            got = (odt >> r) & 1
+            if got != exp:
+                if exp:
+                    a, b = next((a, b) for a, b in w if a <= t <= b)
+                    self.violation(f"rank {r}: dfi_odt low at {clk_str(t)} inside the write "
+                                   f"window {clk_str(a)} .. {clk_str(b)} "
+                                   f"(T + CWL - 2 .. T + CWL + 5)")
+                else:
+                    self.violation(f"rank {r}: dfi_odt high at {clk_str(t)} outside every write "
+                                   f"window (T + CWL - 2 .. T + CWL + 5)")
+
+    def odt_pending(self):
+        return any(self.odt_windows[r] for r in range(self.cfg.NUM_RANKS))
+
+    def busy(self):
+        return bool(self.rd_jobs or self.wr_jobs or self.odt_pending())
+
+    # ------------------------------------------------------------------ phase rule
+    def cycle_rule(self, c, col_phases, row_phases):
+        """Phase rule of one core cycle: at most one column and one row-slot command, on
+        different phases."""
+        if len(col_phases) > 1:
+            self.violation(f"cycle {c}: {len(col_phases)} column commands on phases {col_phases} "
+                           f"(at most one per core cycle)")
+        if len(row_phases) > 1:
+            self.violation(f"cycle {c}: {len(row_phases)} row-slot commands on phases {row_phases} "
+                           f"(at most one per core cycle)")
+        if set(col_phases) & set(row_phases):
+            self.violation(f"cycle {c}: column and row command on the same phase "
+                           f"{sorted(set(col_phases) & set(row_phases))}")
+
+
+def encode_cmd(cmd, addr=0, ap=0):
+    """DFI (act_n, address) of a command, for hand-made sequences (DFI document encodings)."""
+    if cmd == ACT:
+        return 0, addr & 0x3FFFF
+    ras_cas_we = {RD: 0b101, WR: 0b100, PRE: 0b010, PREA: 0b010, REF: 0b001, SRE: 0b001,
+                  MRS: 0b000, ZQCS: 0b110, ZQCL: 0b110, NOP: 0b111}[cmd]
+    a = addr & 0x3FFFF & ~(0x7 << 14)
+    a |= ras_cas_we << 14
+    if cmd in (RD, WR):
+        a = (a & ~0x1400) | (1 << 12) | ((ap & 1) << 10)
+    if cmd in (PREA, ZQCL):
+        a |= 1 << 10
+    if cmd in (PRE, ZQCS):
+        a &= ~(1 << 10)
+    return 1, a

@@ -1,0 +1,215 @@
+"""Register map constants of Flint-DDRC (register map document), the timing-set field
+indices of the shared header and the reset timing set for DDR4-3200."""
+
+# ---------------------------------------------------------------- offsets
+ID = 0x000
+HW_CFG = 0x004
+CTRL = 0x008
+STATUS = 0x00C
+SCHED = 0x010
+HIST = 0x014
+ARB = 0x018
+ARB_WEIGHT = 0x01C
+MAP0 = 0x020
+MAP1 = 0x024
+MAP_LIMIT = 0x028
+REF = 0x02C
+PWR0 = 0x030
+PWR1 = 0x034
+SCRUB = 0x038
+CTRLUPD = 0x03C
+INIT_CTRL = 0x040
+INIT_SEQ0 = 0x080
+T_SHADOW0 = 0x100
+T_ACTIVE0 = 0x180
+ECC_INJ = 0x200
+ECC_INJ_LO = 0x204
+ECC_INJ_HI = 0x208
+ECC_CE_CNT = 0x210
+ECC_UE_CNT = 0x214
+ECC_ADDR = 0x218
+ECC_SYND = 0x21C
+POISON_CNT = 0x220
+IRQ_RAW = 0x240
+IRQ_EN = 0x244
+IRQ_STATUS = 0x248
+PERF_CTRL = 0x280
+PERF_CYCLES = 0x284
+PERF_RD_LINES = 0x288
+PERF_WR_LINES = 0x28C
+PERF_ROW_HITS = 0x290
+PERF_ROW_MISSES = 0x294
+PERF_REFRESHES = 0x298
+PERF_RD_DATA_CYCLES = 0x29C
+PERF_WR_DATA_CYCLES = 0x2A0
+REF_STATUS = 0x2C0
+
+ID_VALUE = 0x464C4452
+
+# ---------------------------------------------------------------- CTRL bits
+CTRL_EN = 1 << 0
+CTRL_INIT_START = 1 << 1
+CTRL_TRAIN_EN = 1 << 2
+CTRL_ECC_EN = 1 << 3
+CTRL_REF_EN = 1 << 4
+CTRL_ZQ_EN = 1 << 5
+CTRL_AP_EN = 1 << 6
+CTRL_CG_EN = 1 << 7
+CTRL_PD_EN = 1 << 8
+CTRL_SR_EN = 1 << 9
+CTRL_SW_SR_REQ = 1 << 10
+CTRL_SCRUB_EN = 1 << 11
+CTRL_TIMING_APPLY = 1 << 12
+# The register map gives the reset value 0x0000_007D and, in the same section, lists the set
+# bits as ctrl_en, ecc_en, ref_en, zq_en, ap_en (= 0x79); the two differ in train_en.
+CTRL_RESET_DOC_VALUE = 0x0000007D
+CTRL_RESET_DOC_FIELDS = CTRL_EN | CTRL_ECC_EN | CTRL_REF_EN | CTRL_ZQ_EN | CTRL_AP_EN
+
+STATUS_INIT_DONE = 1 << 0
+STATUS_TRAIN_DONE = 1 << 1
+STATUS_MAP_ERR = 1 << 16
+
+IRQ_ECC_CE = 1 << 0
+IRQ_ECC_UE = 1 << 1
+IRQ_POISON = 1 << 2
+IRQ_INIT_DONE = 1 << 3
+IRQ_TRAIN_FAIL = 1 << 4
+IRQ_MAP_ERR = 1 << 5
+IRQ_TIMING_APPLIED = 1 << 6
+IRQ_TIMING_ERR = 1 << 7
+IRQ_APB_ERR = 1 << 8
+
+# ---------------------------------------------------------------- scheduler modes
+SCHED_INORDER = 0
+SCHED_FRFCFS = 1
+SCHED_ADAPTIVE = 2
+
+# ---------------------------------------------------------------- init sequence ops
+OP_END = 0x0
+OP_RESET_HIGH = 0x1
+OP_CKE_HIGH = 0x2
+OP_MRS = 0x5
+OP_ZQCL = 0x7
+OP_WAIT = 0xE
+
+
+def init_entry(op, arg, value):
+    return ((op & 0xF) << 28) | ((arg & 0xF) << 24) | (value & 0xFFFFFF)
+
+
+# ---------------------------------------------------------------- timing set
+T_FIELDS = ["RCD", "RP", "RAS", "RC", "CCD_S", "CCD_L", "RRD_S", "RRD_L", "FAW", "WTR_S",
+            "WTR_L", "RTP", "WR", "RTW", "RTRS", "MOD", "MRD", "RFC", "REFI", "XS", "XP",
+            "CKE", "CKESR", "ZQCS", "ZQCL", "CL", "CWL", "PHY_WRLAT", "RDDATA_EN",
+            "PHY_RDLAT", "XPR", "XSDLL"]
+T_INDEX = {n: i for i, n in enumerate(T_FIELDS)}
+
+T_RESET_X8 = {
+    "RCD": 22, "RP": 22, "RAS": 52, "RC": 74, "CCD_S": 4, "CCD_L": 8,
+    "RRD_S": 4, "RRD_L": 8, "FAW": 34, "WTR_S": 4, "WTR_L": 12, "RTP": 12,
+    "WR": 24, "RTW": 12, "RTRS": 2, "MOD": 24, "MRD": 8, "RFC": 560,
+    "REFI": 12480, "XS": 576, "XP": 10, "CKE": 8, "CKESR": 9, "ZQCS": 128,
+    "ZQCL": 512, "CL": 22, "CWL": 16, "PHY_WRLAT": 16, "RDDATA_EN": 18, "PHY_RDLAT": 8,
+    "XPR": 576, "XSDLL": 1024,
+}
+T_X16_DIFF = {"RRD_S": 9, "RRD_L": 11, "FAW": 48}
+
+
+def timing_reset(x16):
+    t = dict(T_RESET_X8)
+    if x16:
+        t.update(T_X16_DIFF)
+    return t
+
+
+def t_shadow(name):
+    return T_SHADOW0 + 4 * T_INDEX[name]
+
+
+def t_active(name):
+    return T_ACTIVE0 + 4 * T_INDEX[name]
+
+
+# ---------------------------------------------------------------- address map defaults
+def map_reset(cfg):
+    """(MAP0, MAP1) reset values for a configuration."""
+    if cfg.name == "camera_soc":
+        return 0x0C09000B, 0x00000102
+    return 0x0A080000, 0x00000101
+
+
+def sched_reset(cfg):
+    return 0x08188001 if cfg.WB_LINES == 32 else 0x02068001
+
+
+HIST_RESET = 0x0D130100
+ARB_RESET = 0x000020F1
+ARB_WEIGHT_RESET = 0x11111111
+REF_RESET = 0x00800008
+PWR0_RESET = 0x10000040
+PWR1_RESET = 0x00010000
+SCRUB_RESET = 0x00001000
+CTRLUPD_RESET = 0x00000000
+INIT_CTRL_RESET = 0x0000000B
+
+
+def hw_cfg(cfg):
+    return ((cfg.NUM_PORTS & 7) | ((cfg.NUM_RANKS - 1) << 4) | ((1 if cfg.DQ_W == 32 else 0) << 5)
+            | (cfg.DEVICE_X16 << 6) | ((cfg.RDQ_DEPTH & 0xFF) << 8)
+            | ((cfg.WB_LINES & 0xFF) << 16) | (((cfg.ROB_DEPTH - 1) & 0xFF) << 24))
+
+
+# ---------------------------------------------------------------- DDR4 mode registers
+# CL and CWL encodings of the DDR4 mode registers MR0 (A12, A6, A5, A4, A2) and MR2 (A5..A3),
+# write recovery of MR0 (A13, A11..A9).
+MR0_CL_CODE = {9: 0, 10: 1, 11: 2, 12: 3, 13: 4, 14: 5, 15: 6, 16: 7, 18: 8, 20: 9, 22: 10,
+               24: 11, 23: 12, 17: 13, 19: 14, 21: 15, 25: 16, 26: 17, 27: 18, 28: 19,
+               29: 20, 30: 21, 31: 22, 32: 23}
+MR0_WR_CODE = {10: 0, 12: 1, 14: 2, 16: 3, 18: 4, 20: 5, 24: 6, 22: 7, 26: 8, 28: 9}
+MR2_CWL_CODE = {9: 0, 10: 1, 11: 2, 12: 3, 14: 4, 16: 5, 18: 6, 20: 7}
+
+
+def mr0_value(cl, wr):
+    c = MR0_CL_CODE[cl]
+    w = MR0_WR_CODE[wr]
+    v = ((c >> 4) & 1) << 12 | ((c >> 3) & 1) << 6 | ((c >> 2) & 1) << 5
+    v |= ((c >> 1) & 1) << 4 | (c & 1) << 2
+    v |= ((w >> 3) & 1) << 13 | (w & 7) << 9
+    return v | (1 << 8)  # DLL reset
+
+
+def mr0_decode_cl(v):
+    c = ((v >> 12) & 1) << 4 | ((v >> 6) & 1) << 3 | ((v >> 5) & 1) << 2
+    c |= ((v >> 4) & 1) << 1 | ((v >> 2) & 1)
+    for cl, code in MR0_CL_CODE.items():
+        if code == c:
+            return cl
+    return None
+
+
+def mr2_value(cwl):
+    return MR2_CWL_CODE[cwl] << 3
+
+
+def mr2_decode_cwl(v):
+    c = (v >> 3) & 7
+    for cwl, code in MR2_CWL_CODE.items():
+        if code == c:
+            return cwl
+    return None
+
+
+def sim_init_sequence(timing, rank_mask, reset_wait=40, cke_wait=None):
+    """Short simulation power-up sequence in the DDR4 order of the register map (MR3, MR6,
+    MR5, MR4, MR2, MR1, MR0, ZQCL), with RESET and CKE waits of tens of nCK. The CKE wait
+    covers tXPR so that the device model's tXPR check holds whoever enforces it.
+    Returns the list of INIT_SEQ words (without the END entry)."""
+    if cke_wait is None:
+        cke_wait = timing["XPR"] + 8
+    mrs = [(3, 0x0000), (6, 0x0800 | 0x0400), (5, 0x0000), (4, 0x0000),
+           (2, mr2_value(timing["CWL"])), (1, 0x0001), (0, mr0_value(timing["CL"], timing["WR"]))]
+    seq = [init_entry(OP_RESET_HIGH, 0, reset_wait), init_entry(OP_CKE_HIGH, rank_mask, cke_wait)]
+    for mr, val in mrs:
+        seq.append(init_entry(OP_MRS, mr, val))
+    seq.append(init_entry(OP_ZQCL, rank_mask, 0))
+    return seq

@@ -1,0 +1,323 @@
+#!/usr/bin/env python3
+"""Top-level regression of Flint-DDRC: one Verilator build per configuration in
+build/sim/<config>/, then every test of the list in its own simulation (isolation: a failed
+assertion stops only its own run), each checked through its results.xml. Also runs the model
+unit tests (pytest). Exits non-zero on any failure or missing result; the last line is
+'N passed, N failed'.
+
+  python dv/run.py                                  # both configurations, every test
+  python dv/run.py --configs camera_soc doorbell_cam   # the same (make test)
+  python dv/run.py -c doorbell-cam -t test_smoke    # a subset
+  python dv/run.py --configs camera_soc --bench     # the two measurements (make bench)
+  python dv/run.py -t test_x --no-build --waves     # re-run one test with an FST dump
+  python dv/run.py --list
+"""
+
+import argparse
+import concurrent.futures
+import glob
+import json
+import os
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
+sys.path.insert(0, REPO)
+
+from dv.model.fl_cfg import FlCfg  # noqa: E402
+
+CONFIGS = ["camera-soc", "doorbell-cam"]
+
+# (test module, fixed named seed, configurations it runs in)
+TESTS = [
+    ("test_smoke", 11, CONFIGS),
+    ("test_regs", 151, CONFIGS),
+    ("test_bursts", 21, CONFIGS),
+    ("test_strobes", 31, CONFIGS),
+    ("test_decerr", 41, CONFIGS),
+    ("test_id_order", 51, CONFIGS),
+    ("test_row_policy", 61, CONFIGS),
+    ("test_refresh", 71, CONFIGS),
+    ("test_random", 81, CONFIGS),
+    ("test_race_drain", 91, CONFIGS),
+    ("test_race_rmw", 101, CONFIGS),
+    ("test_reset_traffic", 111, CONFIGS),
+    ("test_ecc", 121, CONFIGS),
+    ("test_qchannel", 161, CONFIGS),
+    ("test_latency", 131, CONFIGS),
+    ("test_bandwidth", 141, ["camera-soc"]),
+]
+MODEL_TESTS = ["dv/tests/test_model_ddr4.py", "dv/tests/test_model_secded.py",
+               "dv/tests/test_model_ref.py"]
+
+
+def read_f(path, incdirs, missing):
+    """Source files of a Verilator file list (paths relative to the repository), following
+    nested -f lists; +incdir+ directories are collected into incdirs, nested lists that do
+    not exist into missing."""
+    out = []
+    with open(path) as f:
+        for line in f:
+            line = line.split("//")[0].strip()
+            if not line or line.startswith("#"):
+                continue
+            if line.startswith("+incdir+"):
+                for d in line[len("+incdir+"):].split("+"):
+                    if d:
+                        incdirs.append(os.path.join(REPO, d))
+            elif line.startswith("-f "):
+                sub = os.path.join(REPO, line[3:].strip())
+                if os.path.exists(sub):
+                    out += read_f(sub, incdirs, missing)
+                else:
+                    missing.append(sub)
+            elif not line.startswith(("-", "+")):
+                out.append(os.path.join(REPO, line))
+    return out
+
+
+def rtl_sources(incdirs, extra=(), replace=()):
+    """The design from rtl/fl_ddrc.f (the list that lint and elab use), any extra sources
+    (a private stand-in for a unit whose list is missing), then the bound checkers and the
+    testbench wrapper. A missing nested list fails the build unless extra sources are given."""
+    missing = []
+    srcs = [os.path.join(REPO, "dv/tb/fl_ddrc_tb.vlt")]
+    srcs += read_f(os.path.join(REPO, "rtl/fl_ddrc.f"), incdirs, missing)
+    if missing and not extra:
+        raise FileNotFoundError("file lists missing: " + ", ".join(missing))
+    srcs += [os.path.abspath(e) for e in extra]
+    for rp in replace:
+        base = os.path.basename(rp)
+        hit = [i for i, x in enumerate(srcs) if os.path.basename(x) == base]
+        if not hit:
+            raise FileNotFoundError(f"--replace {rp}: no source named {base}")
+        for i in hit:
+            srcs[i] = os.path.abspath(rp)
+    srcs += sorted(glob.glob(os.path.join(REPO, "dv/assertions/*.sv")))
+    srcs.append(os.path.join(REPO, "dv/tb/fl_ddrc_tb.sv"))
+    seen = set()
+    return [s for s in srcs if not (s in seen or seen.add(s))]
+
+
+def cfg_dir(name):
+    return name.replace("-", "_")
+
+
+def _runner(jobs=None):
+    """cocotb's Verilator runner without --public-flat-rw: every signal public makes the
+    build slow and keeps Verilator from splitting vectors (dv/tb/fl_ddrc_tb.vlt names the
+    signals the testbench reads)."""
+    import cocotb_tools.runner as cr
+
+    class FlVerilator(cr.Verilator):
+        def _build_command(self):
+            cmds = super()._build_command()
+            cmds[0] = [a for a in cmds[0] if a != "--public-flat-rw"]
+            return cmds
+
+    cr.MAX_PARALLEL_BUILD_JOBS = jobs or os.cpu_count() or 2
+    return FlVerilator()
+
+
+def build(name, args, jobs=None):
+    cfg = FlCfg(name)
+    bdir = os.path.join(args.build_root, cfg_dir(name))
+    r = _runner(jobs)
+    build_args = ["--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint",
+                  "-Wno-style", "--timescale", "1ns/1ps", "-O3"]
+    if args.coverage:
+        build_args += ["--coverage-line", "--coverage-user"]
+    trace = args.waves or args.trace_build
+    if trace:
+        build_args += ["--trace-fst", "--trace-structs"]
+    t0 = time.time()
+    inc = [os.path.join(REPO, "rtl/include")]
+    srcs = rtl_sources(inc, args.extra, args.replace)
+    r.build(sources=srcs, hdl_toplevel="fl_ddrc_tb", build_dir=bdir,
+            parameters=cfg.verilator_params(), includes=inc,
+            build_args=build_args, waves=trace, timescale=("1ns", "1ps"),
+            log_file=os.path.join(bdir, "build.log"))
+    return time.time() - t0
+
+
+def run_one(name, test, seed, args):
+    """One simulation; returns (config, test, seed, passed, seconds, note)."""
+    from cocotb_tools.check_results import get_results
+    from cocotb_tools.runner import get_runner
+    bdir = os.path.join(args.build_root, cfg_dir(name))
+    tdir = os.path.join(bdir, "run", test)
+    os.makedirs(tdir, exist_ok=True)
+    res = os.path.join(tdir, "results.xml")
+    for f in (res, os.path.join(tdir, "coverage.json"), os.path.join(tdir, "fl_metrics.txt")):
+        if os.path.exists(f):
+            os.remove(f)
+    env = {"FL_CFG": cfg_dir(name), "FL_SEED": str(seed), "PYTHONPATH": REPO,
+           "PYTHONWARNINGS": "ignore::DeprecationWarning", "PYTHONUNBUFFERED": "1"}
+    os.environ["PYTHONPATH"] = REPO + os.pathsep + os.environ.get("PYTHONPATH", "")
+    plus = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if args.coverage:
+        plus.append(f"+verilator+coverage+file+{os.path.join(tdir, 'coverage.dat')}")
+    t0 = time.time()
+    note = ""
+    try:
+        r = get_runner("verilator")
+        log = os.path.join(tdir, "sim.log")
+        r.test(test_module=f"dv.tests.{test}", hdl_toplevel="fl_ddrc_tb",
+               hdl_toplevel_lang="verilog", build_dir=bdir, test_dir=tdir, results_xml=res,
+               extra_env=env, plusargs=plus, waves=args.waves, log_file=log, seed=seed)
+    except Exception as e:  # the runner raises on some failures; results.xml decides
+        note = f"runner: {type(e).__name__}"
+    dt = time.time() - t0
+    if not os.path.exists(res):
+        return name, test, seed, False, dt, (note + " no results.xml").strip()
+    try:
+        ntests, nfail = get_results(Path(res))
+    except Exception as e:
+        return name, test, seed, False, dt, f"results.xml unreadable: {e}"
+    if ntests == 0:
+        return name, test, seed, False, dt, "no test ran"
+    return name, test, seed, nfail == 0, dt, note
+
+
+def model_tests():
+    t0 = time.time()
+    p = subprocess.run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider"]
+                       + [os.path.join(REPO, m) for m in MODEL_TESTS], cwd=REPO,
+                       capture_output=True, text=True)
+    last = [ln for ln in p.stdout.splitlines() if ln.strip()][-1:] or ["?"]
+    print(f"model unit tests: {last[0]} ({time.time() - t0:.1f} s)")
+    if p.returncode != 0:
+        print(p.stdout[-3000:])
+    return p.returncode == 0
+
+
+def merge_coverage(paths, out):
+    merged = {}
+    for pth in paths:
+        try:
+            with open(pth) as f:
+                d = json.load(f)
+        except (OSError, ValueError):
+            continue
+        for pt, bins in d.items():
+            m = merged.setdefault(pt, {})
+            for b, h in bins.items():
+                m[b] = m.get(b, 0) + h
+    with open(out, "w") as f:
+        json.dump(merged, f, indent=1, sort_keys=True)
+    total = sum(len(b) for b in merged.values())
+    hit = sum(1 for b in merged.values() for h in b.values() if h)
+    return hit, total, merged
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("-c", "--config", "--configs", dest="config", nargs="+",
+                    default=CONFIGS, help="configurations (camera_soc or camera-soc; several "
+                    "names separated by spaces or commas)")
+    ap.add_argument("-t", "--tests", default="")
+    ap.add_argument("-j", "--jobs", type=int, default=max(2, os.cpu_count() or 2),
+                    help="simulations in parallel (default: one per core)")
+    ap.add_argument("--seed", type=int, default=None, help="override every test's seed")
+    ap.add_argument("--no-build", action="store_true")
+    ap.add_argument("--no-model-tests", action="store_true")
+    ap.add_argument("--waves", action="store_true", help="build with FST tracing and dump "
+                    "dump.fst in each test folder")
+    ap.add_argument("--trace-build", action="store_true", help="build with FST tracing (so "
+                    "that a later --no-build --waves run can dump) without dumping now")
+    ap.add_argument("--coverage", action="store_true", help="Verilator line/user coverage")
+    ap.add_argument("--list", action="store_true")
+    ap.add_argument("--bench", action="store_true",
+                    help="only the performance measurements (test_latency, test_bandwidth)")
+    ap.add_argument("--build-root", default=os.path.join(REPO, "build/sim"),
+                    help="folder of the per-configuration builds (default build/sim)")
+    ap.add_argument("--replace", action="append", default=[],
+                    help="private patched copy of a source file (same file name); not for CI")
+    ap.add_argument("--extra", action="append", default=[],
+                    help="extra Verilog source (private stand-in for a unit whose file list "
+                         "is missing); not for CI")
+    args = ap.parse_args()
+    configs = []
+    for c in ",".join(args.config).split(","):
+        c = c.strip().replace("_", "-")
+        if not c:
+            continue
+        if c not in CONFIGS:
+            ap.error(f"unknown configuration {c!r} (known: {', '.join(CONFIGS)})")
+        configs.append(c)
+    args.build_root = os.path.abspath(args.build_root)
+    wanted = [t for t in args.tests.split(",") if t]
+    if args.bench and not wanted:
+        wanted = ["test_latency", "test_bandwidth"]
+    unknown = [t for t in wanted if t not in [x[0] for x in TESTS]]
+    if unknown:
+        ap.error(f"unknown tests: {', '.join(unknown)}")
+    if args.list:
+        for t, s, cf in TESTS:
+            print(f"{t:24s} seed {s:5d}  {' '.join(cf)}")
+        return 0
+    t_all = time.time()
+    passed = failed = 0
+    if not args.no_model_tests and not wanted:
+        if model_tests():
+            passed += 1
+        else:
+            failed += 1
+    jobs = []
+    for c in configs:
+        for t, s, cf in TESTS:
+            if c in cf and (not wanted or t in wanted):
+                jobs.append((c, t, args.seed if args.seed is not None else s))
+    build_ok = {}
+    to_build = [c for c in configs if any(j[0] == c for j in jobs)]
+    if args.no_build:
+        build_ok = {c: True for c in to_build}
+    elif to_build:
+        # The configurations build in parallel, sharing the cores (Verilator's own step is
+        # single-threaded, the C++ compile is not).
+        per = max(1, (os.cpu_count() or 2) // len(to_build))
+        with concurrent.futures.ProcessPoolExecutor(max_workers=len(to_build)) as ex:
+            futs = {c: ex.submit(build, c, args, per) for c in to_build}
+            for c, f in futs.items():
+                try:
+                    dt = f.result()
+                    print(f"build {c}: {dt:.1f} s", flush=True)
+                    build_ok[c] = True
+                except Exception as e:
+                    print(f"build {c}: FAILED ({type(e).__name__}: {e})", flush=True)
+                    build_ok[c] = False
+    results = []
+    runnable = [j for j in jobs if build_ok.get(j[0])]
+    for j in jobs:
+        if not build_ok.get(j[0]):
+            results.append((j[0], j[1], j[2], False, 0.0, "build failed"))
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as ex:
+        futs = [ex.submit(run_one, c, t, s, args) for c, t, s in runnable]
+        for f in concurrent.futures.as_completed(futs):
+            r = f.result()
+            results.append(r)
+            c, t, s, ok, dt, note = r
+            print(f"  {'PASS' if ok else 'FAIL'}  {c:13s} {t:22s} seed {s:5d} {dt:6.1f} s {note}",
+                  flush=True)
+    for c, t, s, ok, dt, note in results:
+        if ok:
+            passed += 1
+        else:
+            failed += 1
+    covs = [os.path.join(args.build_root, cfg_dir(c), "run", t, "coverage.json")
+            for c, t, s, ok, dt, note in results if note != "build failed"]
+    covs = [c for c in covs if os.path.exists(c)]
+    if covs:
+        cov_out = os.path.join(args.build_root, "coverage.json")
+        hit, total, _ = merge_coverage(covs, cov_out)
+        print(f"functional coverage: {hit} of {total} bins hit "
+              f"({os.path.relpath(cov_out, REPO)})")
+    print(f"total time {time.time() - t_all:.1f} s")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,23 @@
+`verilator_config
+// Simulation settings of the top-level testbench build (not lint waivers).
+// The tree cells below keep all levels of their tree in one vector; Verilator orders
+// combinational logic per variable, sees each vector as a loop on itself (UNOPTFLAT) and
+// iterates it, so combinational checkers bound to these cells see half-settled values.
+// Splitting the vectors into bits gives an exact evaluation order.
+split_var -module "fl_lzc" -var "node_cnt"
+split_var -module "fl_lzc" -var "node_valid"
+split_var -module "fl_wbuf_popcnt" -var "node"
+split_var -module "fl_prefix_or" -var "stage"
+split_var -module "fl_sched_cnt3" -var "n1"
+split_var -module "fl_sched_cnt3" -var "n2"
+split_var -module "fl_sched_cnt3" -var "n3"
+// What the cocotb testbench reads and drives: every signal of the wrapper and the active
+// history table of the scheduler (race monitor). Nothing else needs to be public.
+public_flat_rw -module "fl_ddrc_tb" -var "*"
+public_flat_rw -module "fl_ddrc" -var "sched_table"
+// Latency measurement points of the architecture document ("Data path of a read"): the AR word
+// leaving the port's AR asynchronous FIFO and the first R beat entering the R FIFO.
+public_flat_rw -module "fl_axi_port_rd" -var "ar_m_valid"
+public_flat_rw -module "fl_axi_port_rd" -var "ar_m_ready"
+public_flat_rw -module "fl_axi_port_rd" -var "r_valid"
+public_flat_rw -module "fl_axi_port_rd" -var "r_ready"

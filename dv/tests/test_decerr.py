@@ -1,0 +1,66 @@
+"""DECERR: with MAP_LIMIT programmed low, reads and writes at or above it get DECERR (reads with
+zero data), bursts straddling the limit get DECERR only on the beats above it (reads) or one
+DECERR B with the lower lines written (writes); nothing above the limit reaches DRAM. Also an
+address above the mapped width with the reset MAP_LIMIT."""
+
+import pyuvm
+
+from dv.env.fl_base_test import FlBaseTest, FlTestFailure
+from dv.model import fl_regmap as rm
+from dv.model.fl_addr_map import FlAddrMap
+
+
+@pyuvm.test()
+class FlDecerrTest(FlBaseTest):
+    SEED = 41
+    LIMIT_LINES = 0x2000
+
+    def configure(self, tb):
+        tb.map_limit = self.LIMIT_LINES
+
+    async def body(self):
+        g = self.gen
+        r = self.tb.rnd
+        cfg = self.cfg
+        lb = cfg.LINE_BYTES
+        lim = self.LIMIT_LINES * lb
+        bus = cfg.AXI_BYTES
+        amap = FlAddrMap(cfg, *rm.map_reset(cfg))
+        self.limit = self.LIMIT_LINES
+        self.beyond = []
+
+        def dram_access(e):
+            if e["cmd"] in ("RD", "WR"):
+                la = amap.unmap(e["rank"], e["bg"], e["ba"], e["row"], e["col"])
+                if la >= self.limit:
+                    self.beyond.append((e["cmd"], hex(la), e["t"]))
+        self.dev.listeners.append(dram_access)
+        data = bytes(r.getrandbits(8) for _ in range(4 * lb))
+        # Straddling write: two lines below, two above.
+        w = g.write(0, lim - 2 * lb, data, axi_id=1)
+        await self.run_bursts([w])
+        # Fully above.
+        w2 = g.write(cfg.NUM_PORTS - 1, lim + 0x1000, data[:lb], axi_id=2)
+        await self.run_bursts([w2])
+        reads = [g.read(0, lim - 2 * lb, 4 * lb, axi_id=3),
+                 g.read(cfg.NUM_PORTS - 1, lim, lb, axi_id=4),
+                 g.read(0, lim + 0x1000, 2 * bus, axi_id=5, size=cfg.MAX_SIZE - 1)]
+        await self.run_bursts(reads)
+        for rd in reads[1:]:
+            if any(x != 3 for x in rd.resp):
+                raise FlTestFailure(f"{rd}: RRESP {rd.resp}, expected DECERR on every beat")
+        # Above the mapped width with the reset limit is checked in the reset configuration of
+        # the smoke-level address space: 2^MAP_W lines.
+        top = (1 << cfg.MAP_W) * lb
+        if top + lb < (1 << cfg.AXI_ADDR_W):
+            await self.apb.write(rm.MAP_LIMIT, 1 << cfg.MAP_W)
+            self.sb.ref.map_limit = 1 << cfg.MAP_W
+            self.limit = 1 << cfg.MAP_W
+            rd = g.read(0, top, lb, axi_id=6)
+            wr = g.write(0, top + lb, data[:lb], axi_id=7)
+            await self.run_bursts([rd, wr])
+            rd2 = g.read(1 % cfg.NUM_PORTS, top - lb, 2 * lb, axi_id=8)
+            await self.run_bursts([rd2])
+        await self.idle(2000)
+        if self.beyond:
+            raise FlTestFailure(f"DRAM accesses at or above MAP_LIMIT: {self.beyond[:6]}")
