@@ -522,6 +522,8 @@ module fl_ddrc #(
     // Ports, power and training.
     wire [NUM_PORTS-1:0]          port_stop;
     wire [NUM_PORTS-1:0]          port_idle;
+    wire [NUM_PORTS-1:0]          port_bvalid;
+    wire [NUM_PORTS-1:0]          port_rvalid;
     wire [NUM_PORTS-1:0]          port_wake;
     wire [NUM_PORTS-1:0]          s_axi_req_pend;
     wire [NUM_PORTS-1:0]          port_clk_en;
@@ -592,7 +594,7 @@ module fl_ddrc #(
                 .s_axi_wready  (s_axi_wready[gp]),
                 .s_axi_bid     (s_axi_bid[gp*AXI_ID_W +: AXI_ID_W]),
                 .s_axi_bresp   (s_axi_bresp[gp*2 +: 2]),
-                .s_axi_bvalid  (s_axi_bvalid[gp]),
+                .s_axi_bvalid  (port_bvalid[gp]),
                 .s_axi_bready  (s_axi_bready[gp]),
                 .s_axi_arid    (s_axi_arid[gp*AXI_ID_W +: AXI_ID_W]),
                 .s_axi_araddr  (s_axi_araddr[gp*AXI_ADDR_W +: AXI_ADDR_W]),
@@ -610,7 +612,7 @@ module fl_ddrc #(
                 .s_axi_rdata   (s_axi_rdata[gp*AXI_DATA_W +: AXI_DATA_W]),
                 .s_axi_rresp   (s_axi_rresp[gp*2 +: 2]),
                 .s_axi_rlast   (s_axi_rlast[gp]),
-                .s_axi_rvalid  (s_axi_rvalid[gp]),
+                .s_axi_rvalid  (port_rvalid[gp]),
                 .s_axi_rready  (s_axi_rready[gp]),
                 // core clock domain
                 .clk           (port_core_clk[gp]),
@@ -646,6 +648,12 @@ module fl_ddrc #(
                 .port_idle     (port_idle[gp]),
                 .s_axi_req_pend(s_axi_req_pend[gp])
             );
+
+            // AXI4 requires BVALID and RVALID low while ARESETn is low; the port's reset is
+            // synchronous (two-stage synchronizer), so the raw reset masks them from the
+            // first moment of reset.
+            assign s_axi_bvalid[gp] = port_bvalid[gp] & s_axi_aresetn[gp];
+            assign s_axi_rvalid[gp] = port_rvalid[gp] & s_axi_aresetn[gp];
 
             // The port's core side may be clock gated: its wake request is synchronized on
             // the free-running core clock.
@@ -889,6 +897,8 @@ module fl_ddrc #(
         .fill_line      (fill_line),
         .fill_data      (fill_data),
         .fill_uerr      (fill_uerr),
+        .fill_issue_valid(wr_issue_valid && wr_issue_fill),
+        .fill_issue_line(wr_issue_idx),
         .fwd_req_valid  (fwd_req_valid),
         .fwd_req_ready  (fwd_req_ready),
         .fwd_req_line   (fwd_req_line),
