@@ -1,6 +1,6 @@
 # Flint-DDRC build frame: every target calls the standard tools; see README.md.
 #   make lint      Verilator -Wall and slang on each configuration, Verible format check
-#   make test      cocotb/pyuvm suite on Verilator, both configurations
+#   make test      top-level suite and the write buffer's unit tests, both configurations
 #   make elab      Yosys reads the design: no latch, loop, undriven or multiply driven net
 #   make bench     performance targets at camera-soc, one table
 #   make synth     camera-soc through Yosys (slang) and OpenROAD timing on ASAP7
@@ -74,6 +74,7 @@ elab:
 
 test: venv
 	$(VPY) dv/run.py --configs $(CONFIGS)
+	$(VPY) dv/units/wbuf/run_wbuf.py
 
 bench: venv
 	$(VPY) dv/run.py --configs camera_soc --bench

@@ -218,34 +218,38 @@ Not covered yet
 Status
 ------
 
-Run of ``python dv/run.py --configs camera_soc doorbell_cam`` on the RTL of 2026-12-19 00:14
-(8 cores, shared machine, load about 10): model unit tests 25 passed; builds 239 s (camera-soc)
-and 80 s (doorbell-cam) in parallel; 30 of 31 simulations passed; total 304 s. Wall time per
-test, camera-soc / doorbell-cam, in seconds:
+Run of ``python dv/run.py --configs camera_soc doorbell_cam`` on the RTL of 2026-12-19 00:35
+on a shared 8-core machine at a load of about 25 (wall times are two to four times those of an
+idle machine; an earlier run at a load of 10 took 304 s in all): model unit tests 25 passed;
+builds 787 s (camera-soc) and 255 s (doorbell-cam) in parallel; 30 of 31 simulations passed;
+total 970 s. Wall time per test in seconds:
 
 =================== ========== ============ ==========================================
 Test                camera-soc doorbell-cam Result
 =================== ========== ============ ==========================================
-test_smoke          8.0        3.5          pass
-test_regs           19.3       3.5          camera-soc pass; doorbell-cam fails: MAP0
-                                            reset value 0x0A08000A (register map:
-                                            0x0A080000)
-test_bursts         22.2       12.0         pass
-test_strobes        18.7       5.3          pass
-test_decerr         16.1       3.6          pass
-test_id_order       11.0       3.3          pass
-test_row_policy     31.6       5.7          pass
-test_refresh        41.9       6.6          pass
-test_random         33.6       6.1          pass
-test_race_drain     22.4       3.9          pass
-test_race_rmw       24.7       4.5          pass
-test_reset_traffic  34.7       4.3          pass
-test_ecc            22.1       3.0          pass
-test_qchannel       17.5       2.4          pass; wake 158 cycles (bound tXS + 16 = 160)
-test_latency        12.4       2.5          pass; 19 cycles AR FIFO to R FIFO (target 21)
-test_bandwidth      29.3       --           fails: 0.707 DFI read-data utilization
+test_smoke          22.3       9.1          pass
+test_regs           52.9       13.7         pass
+test_bursts         67.5       64.1         pass
+test_strobes        41.1       20.3         pass
+test_decerr         42.5       10.6         pass
+test_id_order       27.4       11.4         pass
+test_row_policy     62.5       27.1         pass
+test_refresh        78.6       39.3         pass
+test_random         61.0       41.2         pass
+test_race_drain     35.7       13.3         pass
+test_race_rmw       48.7       26.6         pass
+test_reset_traffic  114.0      44.6         pass
+test_ecc            35.1       33.8         pass
+test_qchannel       26.4       23.2         pass; wake 158 cycles (bound tXS + 16 = 160)
+test_latency        21.7       18.0         pass; 19 cycles AR FIFO to R FIFO (target 21)
+test_bandwidth      112.1      --           fails: 0.707 DFI read-data utilization
                                             (target 0.85)
 =================== ========== ============ ==========================================
+
+Also run (RTL of 00:14): the randomized tests (test_random, test_race_drain, test_race_rmw,
+test_reset_traffic, test_bursts, test_strobes, test_id_order, test_refresh) with ``--seed``
+1001, 1002 and 1003 in both configurations: 48 of 48 passed. Not run: ``--coverage`` (line and
+branch coverage), ``make bench`` as a separate target (its two tests ran in the full run).
 
 Known issues:
 

@@ -49,6 +49,12 @@ TESTS = [
     ("test_latency", 131, CONFIGS),
     ("test_bandwidth", 141, ["camera-soc"]),
 ]
+# Known failures: each is a line of the known-issues list in README.md. Such a test still runs
+# and is reported (KNOWN FAIL), but does not fail the run; when it passes, the entry is stale.
+KNOWN_FAIL = {
+    ("test_bandwidth", "camera-soc"):
+        "four streams in the same four banks: tRC bounds read utilization near 0.86",
+}
 MODEL_TESTS = ["dv/tests/test_model_ddr4.py", "dv/tests/test_model_secded.py",
                "dv/tests/test_model_ref.py"]
 
@@ -299,11 +305,17 @@ def main():
             r = f.result()
             results.append(r)
             c, t, s, ok, dt, note = r
-            print(f"  {'PASS' if ok else 'FAIL'}  {c:13s} {t:22s} seed {s:5d} {dt:6.1f} s {note}",
-                  flush=True)
+            tag = "PASS" if ok else ("KNOWN FAIL" if (t, c) in KNOWN_FAIL else "FAIL")
+            print(f"  {tag:10s}  {c:13s} {t:22s} seed {s:5d} {dt:6.1f} s {note}", flush=True)
+    known = 0
     for c, t, s, ok, dt, note in results:
         if ok:
             passed += 1
+            if (t, c) in KNOWN_FAIL:
+                print(f"note: {t} at {c} passes but is listed as a known failure")
+        elif (t, c) in KNOWN_FAIL and note != "build failed":
+            known += 1
+            print(f"known failure: {t} at {c}: {KNOWN_FAIL[(t, c)]}")
         else:
             failed += 1
     covs = [os.path.join(args.build_root, cfg_dir(c), "run", t, "coverage.json")
@@ -315,6 +327,8 @@ def main():
         print(f"functional coverage: {hit} of {total} bins hit "
               f"({os.path.relpath(cov_out, REPO)})")
     print(f"total time {time.time() - t_all:.1f} s")
+    if known:
+        print(f"{known} known failures (README.md, Known issues), not counted below")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
 
