@@ -39,6 +39,8 @@ Line status      wb_need_fill, wb_fwd_ok (WB_LINES each), wb_idle, wb_poison_ev;
                  (in, from ``fl_rdq``)
 Drain            drain_req_valid, drain_req_line (in, at WR issue); drain_rsp_valid,
                  drain_rsp_data, drain_rsp_strb, drain_rsp_poison (out, two cycles later)
+Fill RD issue    fill_issue_valid, fill_issue_line (in, from the scheduler: a fill RD of the
+                 line is on the command bus in this cycle)
 Fill             fill_valid, fill_line, fill_data, fill_uerr (in, decoded DRAM data)
 Forward          fwd_req_valid, fwd_req_ready, fwd_req_line, fwd_req_rob_idx (from ``fl_rdq``);
                  fwd_credit (from ``fl_rob``); fwd_valid, fwd_rob_idx, fwd_data, fwd_uerr (to
@@ -53,10 +55,11 @@ Line state
 ----------
 
 Per line, in flops (``fl_wbuf_ctrl``): valid, newest (the latest line of its address: the only
-one the CAMs answer with), drained (its WR has issued), fill need, two hold bits (a read check
-forwarded from it one and two cycles ago), young (allocated last cycle), the tag (line address),
-the byte strobes and the per-word poison. All control bits are reset; tag, strobes and poison
-are loaded with enables.
+one the CAMs answer with), drained (its WR has issued), fill need, fill busy (a fill RD of the
+line has issued and its data is not yet merged or dropped), two hold bits (a read check
+forwarded from it one and two cycles ago), the tag (line address), the byte strobes, the
+read-modify-write request and the per-word poison. All control bits are reset; tag, strobes,
+read-modify-write bit and poison are loaded with enables.
 
 Read check (stage M, answer in stage C)
 ---------------------------------------
@@ -65,9 +68,13 @@ The read compares its line address with every valid newest line. It sees the sta
 of its cycle: a write in stage M in the same cycle is younger and is not seen. ``rco_fwd`` = 1
 (the read is served from line ``rco_line``) when the hit line
 
-- is complete (every byte written or filled, or a fill merging now), and is not freed in this
-  cycle: forwarded also after its drain request, until the line is freed (its data is what the
-  WR wrote; nothing changes it after the drain request); or
+- is complete (every byte written or filled, or a fill merging now), and is not done: forwarded
+  also after its drain request, until the line is freed (its data is what the WR wrote; nothing
+  changes it after the drain request). A drained line is done for the read check from the
+  cycle in which nothing but forwards accepted in this or the last cycle keeps it (no read
+  queue reference, no hold bit, no drain read last cycle, no fill in flight): "after the drain
+  read the line is freed unless forward reads still reference it", and an accepted forward
+  references it no more; or
 - is partial and its WR has not issued (not drained, not draining now): the read is forwarded
   after a fill; the line's fill need is set in this cycle.
 
@@ -88,25 +95,58 @@ The write compares its line address with every valid newest line and merges into
 when it is open: its WR has not issued (not drained, not draining now), no read references it
 (rdq_line_ref, the hold bits, this cycle's read check, a forward accepted in this or the last
 cycle), and the merge does not newly need a fill (a WR picked before this cycle may issue in the
-next one and must find a line that needs none). Otherwise the write allocates the lowest free
-line (``wao_valid``, ``wao_line``); when an older line of the address exists whose WR has not
-issued, ``wao_prev_valid`` / ``wao_prev_line`` name it, and the write queue keeps the new line's
-fill and WR behind that line's WR (write after write). A write that arrives while reads wait on
+next one and must find a line that needs none; a line with a fill RD in flight, also one issued
+in this cycle, takes such a merge, because its WR cannot issue before that fill is merged).
+Otherwise the write allocates the lowest free line (``wao_valid``, ``wao_line``); when an older
+line of the address exists whose WR has not issued, ``wao_prev_valid`` / ``wao_prev_line`` name
+it, and the write queue keeps the new line's fill and WR behind that line's WR (write after
+write). A write that arrives while reads wait on
 the old line thus takes a new line (write after read: the reads still see the old data).
 
-Fill need: set at allocation or merge when the line's strobes leave a partial ECC word (ECC on)
-or the write asks for read-modify-write, unless every byte is written; set by a read's partial
-hit. It is cleared when the fill is merged, when the line's drain is requested (no fill RD can
-follow its WR; ``wb_need_fill`` of the line is already low in the cycle of the drain request, so
-the write queue never offers a fill for the entry its WR frees), or when a merge writes every
-byte of a line that was allocated in the previous cycle (the write queue offers the line only
-from the cycle after that merge, so no fill RD can have issued). A fill need that may already
-have a fill RD in flight stays set until that fill is merged: the buffer does not see fill
-issues, and dropping the need would let a late fill reach a reused line.
+Fill RD issue: ``fill_issue_valid`` / ``fill_issue_line`` come from the scheduler's issue
+register (``wr_issue_valid && wr_issue_fill``, ``wr_issue_idx``), i.e. in the cycle c in which
+the fill RD is on the command bus (``cmd_col_valid``, RD, ``cmd_col_tag`` = the line); the DFI
+command group drives it to the PHY in c + 1, and its ``fill_valid`` comes at the earliest in
+c + 3 (the read data latency of the DFI document, then two registers in the read data path),
+usually much later. The scheduler picks the fill in c - 1 from ``q_fill`` of c - 1 (the
+buffer's ``wb_need_fill``), so a fill RD can issue in c for a line whose need fell in c - 1.
+The line's fill busy bit is set from c (an issue for a line that is not valid is ignored) and
+cleared when the fill is merged (directly or from the landing RAM) or dropped at arrival
+(``fill_line_ok`` low: the line needs no fill any more). One fill RD per line is in flight at
+most: while it is, the need only falls by a merge that completes the line, and then no read or
+write can raise it again.
+
+Fill need (``wb_need_fill`` = valid, need, and no drain request of the line in this cycle):
+
+- set at allocation when the write's strobes leave a partial ECC word (ECC on) or the write asks
+  for read-modify-write, unless every byte is written;
+- after a merge, recomputed from the merged strobes: it stays (or is set) when not every byte is
+  written and the line has a read-modify-write request or, ECC on, a partial word. A merge that
+  leaves no byte to read from DRAM clears it at once when no fill RD is in flight: no needless
+  fill RD and no delayed WR. With a fill RD in flight (issued in this cycle or before), a merge
+  that completes the line clears it too (the write queue then offers the WR; the fill data
+  brings no byte, is dropped at arrival, or merges without effect when it had already landed,
+  and the line is not freed before that); a merge that leaves the line incomplete keeps it, so
+  the fill in flight completes the line (clearing it there would let a later read partial hit
+  set it again and the write queue issue a second fill RD for the line);
+- set by a read's partial hit (the read is forwarded after the fill);
+- set by a fill RD issue for a line that is not complete and not drained (the need fell in the
+  cycle before the issue, after the scheduler's pick), so that the fill is taken;
+- cleared when the fill is merged, and when the line's drain is requested (no fill RD can
+  follow its WR; ``wb_need_fill`` of the line is already low in the cycle of the drain request,
+  so the write queue never offers a fill for the entry its WR frees).
+
+Read-modify-write lines keep the need until every byte is written or the fill is merged (the
+line must be written back whole). Poison: a fill merges poison only into words that take fill
+bytes; a fill on a line whose bytes are all written poisons nothing (dropped or merged without
+effect), and a merge that writes a whole word clears that word's poison.
 
 Free: a drained line is freed when no read can use its data any more (no rdq_line_ref, no hold
-bit, no forward accepted in this or the last cycle, no drain read last cycle); its pending-write
-entry and landed fill, if any, are dropped with it.
+bit, no forward accepted in this or the last cycle, no drain read last cycle) and no fill RD of
+the line is in flight (issued in this cycle or before, data not yet merged or dropped: late fill
+data must never reach a reused line); its pending-write entry and landed fill, if any, are
+dropped with it. The line is not freed while its fill is in flight even after its WR: the write
+queue may issue the WR of a line completed by a merge before that line's fill data returns.
 
 Credit: ``wb_credit`` (registered) is high when the free lines exceed the write pieces that may
 still need one (the grant of this cycle, the piece on ``a_wr_valid``, the piece in stage M) and
@@ -152,6 +192,9 @@ event of cycle t                wb_need_fill, wb_fwd_ok from t + 1 (a drain requ
                                 masks its line's wb_need_fill in t)
 drain_req in c                  RAM read c, bypass c + 1, drain_rsp_* in c + 2 (registered)
 forward accepted in a           RAM read a, bypass a + 1, fwd_valid/rob_idx/data/uerr in a + 2
+fill RD issue in c              fill busy (line kept, not freed) from c; fill_valid in c + 3 or
+                                later; need set again in c + 1 if it is low in c and the line is
+                                not complete
 fill arrival in f               merged in f (spare entry) or f + 2 or later (landed)
 wb_credit                       registered; valid for a grant in the cycle it is high
 =============================== ===============================================================
@@ -168,9 +211,9 @@ population count of free lines and a compare, registered.
 Not implemented
 ---------------
 
-- A fill need set by a partial first write is not withdrawn by a later merge that completes the
-  line (except one cycle after allocation): the line then waits for a fill RD that returns no
-  byte it uses (slower, never wrong). Withdrawing it needs the buffer to see fill RD issues.
+- A merge that leaves an incomplete line with no byte to read from DRAM (ECC on: only whole
+  words missing) while its fill RD is in flight keeps the need: the WR waits for that fill
+  (slower, never wrong; no second fill RD).
 - Merges into a line that reads reference are never done (a new line is taken).
 - Pool entries: 4. Many partial writes to different lines in a row, with drains and forwards
   keeping both banks busy, lower wb_credit until the read-modify-write reads get their bank.

@@ -9,7 +9,9 @@
 // Latency (core cycles): read check and write in at stage M, answered at stage C (+1);
 // drain_req in c, drain_rsp_* in c+2; forward accepted in a, fwd_valid, fwd_data and fwd_uerr
 // (poisoned words of the line) in a+2; fill merged in its arrival cycle or, when landed, two
-// or more cycles later; wb_credit registered.
+// or more cycles later; wb_credit registered. fill_issue_* marks the cycle a fill RD of a line
+// is on the command bus (its fill_valid comes three or more cycles later): a line is not freed
+// while its fill is in flight, so a late fill never reaches a reused line.
 // Handshakes: fwd_req valid/ready (ready needs fwd_credit and no drain read in the line's
 // bank); all other interfaces have fixed latency and no back-pressure. doc/units/wbuf.rst
 // gives every timing and ordering rule.
@@ -64,6 +66,9 @@ module fl_wbuf #(
     output wire [          8*LINE_BYTES-1:0] drain_rsp_data,
     output wire [            LINE_BYTES-1:0] drain_rsp_strb,
     output wire [                `FL_BL-1:0] drain_rsp_poison,
+    // ---------------------------------------------------------------- fill RD issue (scheduler)
+    input  wire                              fill_issue_valid,
+    input  wire [      $clog2(WB_LINES)-1:0] fill_issue_line,
     // ---------------------------------------------------------------- fill (DFI datapath)
     input  wire                              fill_valid,
     input  wire [      $clog2(WB_LINES)-1:0] fill_line,
@@ -163,6 +168,9 @@ module fl_wbuf #(
         .drain_req_line  (drain_req_line),
         .drain_rsp_strb  (drain_rsp_strb),
         .drain_rsp_poison(drain_rsp_poison),
+        .fill_issue_valid(fill_issue_valid),
+        .fill_issue_line (fill_issue_line),
+        .fill_valid      (fill_valid),
         .fill_line       (fill_line),
         .fill_line_ok    (fill_line_ok),
         .fc_valid        (fc_valid),

@@ -8,7 +8,8 @@
 // Events of cycle t (merge, allocation, fill merge, drain request, read reference) change
 // wb_need_fill and wb_fwd_ok from t+1; a drain request also masks its line's wb_need_fill in
 // t. drain_rsp_strb and drain_rsp_poison for a drain request in d are registered for d+2,
-// fwd_uerr for a forward accepted in a for a+2.
+// fwd_uerr for a forward accepted in a for a+2. A fill RD issued in t (fill_issue_*) is in
+// flight from t until its data is merged or dropped; the line is not freed meanwhile.
 // wb_credit is registered and valid for a grant in the cycle it is high.
 // Handshakes: none (fixed latency, no back-pressure).
 `include "fl_defs.vh"
@@ -62,6 +63,9 @@ module fl_wbuf_ctrl #(
     output wire [            LINE_BYTES-1:0] drain_rsp_strb,
     output wire [                `FL_BL-1:0] drain_rsp_poison,
     // ---------------------------------------------------------------- fill
+    input  wire                              fill_issue_valid,
+    input  wire [      $clog2(WB_LINES)-1:0] fill_issue_line,
+    input  wire                              fill_valid,
     input  wire [      $clog2(WB_LINES)-1:0] fill_line,
     output wire                              fill_line_ok,
     input  wire                              fc_valid,
@@ -112,18 +116,20 @@ module fl_wbuf_ctrl #(
     // ------------------------------------------------------------------ line state
     // valid: allocated. newest: the latest line of its address (CAM candidate). drained: the
     // WR issued (drain request seen; the drain read is in that cycle). fill_need: the line
-    // must be filled before it drains (sticky until the fill is merged). hold1/hold2: a read
+    // must be filled before it drains. fill_busy: a fill RD for the line has issued and its
+    // data is not yet merged or dropped (the line is not freed meanwhile). hold1/hold2: a read
     // check referenced the line one or two cycles ago (covers the read queue's latency).
     reg  [  WB_LINES-1:0] valid_reg;
     reg  [  WB_LINES-1:0] newest_reg;
     reg  [  WB_LINES-1:0] drained_reg;
     reg  [  WB_LINES-1:0] fill_need_reg;
+    reg  [  WB_LINES-1:0] fill_busy_reg;
     reg  [  WB_LINES-1:0] hold1_reg;
     reg  [  WB_LINES-1:0] hold2_reg;
-    reg  [  WB_LINES-1:0] young_reg;  // allocated in the previous cycle
     wire [WB_LINES*LADDR_W-1:0] tag_flat;
     wire [WB_LINES*LINE_BYTES-1:0] strb_flat;
     wire [WB_LINES*LINE_WORDS-1:0] poison_flat;
+    wire [  WB_LINES-1:0] rmw_vec;
     wire [  WB_LINES-1:0] full_vec;
     wire [  WB_LINES-1:0] rc_tag_eq;
     wire [  WB_LINES-1:0] wi_tag_eq;
@@ -132,6 +138,7 @@ module fl_wbuf_ctrl #(
     wire [  WB_LINES-1:0] fwd_busy_vec;
     wire [  WB_LINES-1:0] alloc_vec;
     wire [  WB_LINES-1:0] fill_line_vec;
+    wire [  WB_LINES-1:0] fill_issue_vec;
     wire [  WB_LINES-1:0] drd_line_vec;
     wire [      WB_W-1:0] alloc_idx;
     wire                  alloc_avail;
@@ -147,6 +154,8 @@ module fl_wbuf_ctrl #(
             assign fwd_busy_vec[gl]  = (fwd_acc_valid && (fwd_acc_line == IDX)) ||
                                        (fwd_p1_valid && (fwd_p1_line == IDX));
             assign fill_line_vec[gl] = fill_line == IDX;
+            assign fill_issue_vec[gl] = fill_issue_valid && (fill_issue_line == IDX) &&
+                                        valid_reg[gl];
             assign drd_line_vec[gl]  = drd_line_reg == IDX;
             assign rc_tag_eq[gl]     = tag_flat[gl*LADDR_W+:LADDR_W] == rc_laddr;
             assign wi_tag_eq[gl]     = tag_flat[gl*LADDR_W+:LADDR_W] == wi_laddr;
@@ -159,9 +168,10 @@ module fl_wbuf_ctrl #(
     // A complete line is forwarded until it is freed, also after its drain request (its data
     // is what the WR wrote; no merge or fill changes it after the drain request). A partial
     // line is forwarded (after a fill) only while its WR has not issued: once the drain is
-    // requested, the read goes to DRAM behind the WR. A line freed in the cycle of the check
-    // answers no read (the read goes to DRAM, behind the WR); a forwarded read holds its line
-    // from the next cycle on (hold registers, then the read queue's line reference).
+    // requested, the read goes to DRAM behind the WR. A line freed in the cycle of the check,
+    // or kept only for forwards already accepted (line_end), answers no read (the read goes to
+    // DRAM, behind the WR); a forwarded read holds its line from the next cycle on (hold
+    // registers, then the read queue's line reference).
     wire [WB_LINES-1:0] cand = valid_reg & newest_reg;
     wire [WB_LINES-1:0] rc_hit = (rc_valid ? cand : {WB_LINES{1'b0}}) & rc_tag_eq;
     wire                rc_hit_any;
@@ -169,7 +179,10 @@ module fl_wbuf_ctrl #(
     wire                rc_h_full = (rc_hit & (full_vec | fc_vec)) != {WB_LINES{1'b0}};
     wire                rc_h_drained = (rc_hit & drained_reg) != {WB_LINES{1'b0}};
     wire                rc_h_draining = (rc_hit & drain_vec) != {WB_LINES{1'b0}};
-    wire                rc_h_free = (rc_hit & line_free) != {WB_LINES{1'b0}};
+    wire [WB_LINES-1:0] line_end;
+    // A fill RD of the line is in flight: issued in this cycle or before, not yet ended.
+    wire [WB_LINES-1:0] fill_busy_now = fill_busy_reg | fill_issue_vec;
+    wire                rc_h_free = (rc_hit & line_end) != {WB_LINES{1'b0}};
     wire                rc_fwd = rc_hit_any && !rc_h_free &&
                                  (rc_h_full || (!rc_h_drained && !rc_h_draining));
     wire                rc_fill = rc_fwd && !rc_h_full;
@@ -187,8 +200,12 @@ module fl_wbuf_ctrl #(
     // Merge into the newest line of the address when it is open: not drained or drained now,
     // not referenced by a read (read queue, the last two read checks, this cycle's read
     // check, a forward taken now or last cycle), and the merge does not newly need a fill (a
-    // WR picked before this cycle may issue next cycle and must find a line that needs none).
-    // Otherwise allocate the lowest free line; the old newest line is then the previous one.
+    // WR picked before this cycle may issue next cycle and must find a line that needs none;
+    // a line with a fill RD in flight, also one issued in this cycle, takes such a merge: its
+    // WR cannot issue before that fill is merged). Otherwise allocate the lowest free line;
+    // the old newest line is then the previous one.
+    // merge_need: the merged line still has bytes to read from DRAM (not every byte written,
+    // and a read-modify-write request on the line or, ECC on, a partial word).
     wire [WB_LINES-1:0] wi_hit = (wi_valid ? cand : {WB_LINES{1'b0}}) & wi_tag_eq;
     wire                wi_hit_any;
     wire [    WB_W-1:0] wi_hit_idx;
@@ -196,13 +213,17 @@ module fl_wbuf_ctrl #(
     wire [WB_LINES-1:0] closed_vec = drained_reg | drain_vec | rdq_line_ref | hold1_reg |
                                      hold2_reg | rc_hit | fwd_busy_vec;
     wire                wi_h_open = (wi_hit & closed_vec) == {WB_LINES{1'b0}};
-    wire                wi_h_need = (wi_hit & fill_need_reg) != {WB_LINES{1'b0}};
+    wire                wi_h_need = (wi_hit & (fill_need_reg | fill_busy_now)) !=
+                                    {WB_LINES{1'b0}};
     wire                wi_h_closed_wr = (wi_hit & (drained_reg | drain_vec)) !=
                                          {WB_LINES{1'b0}};
+    wire                wi_h_rmw = (wi_hit & rmw_vec) != {WB_LINES{1'b0}};
     wire [LINE_BYTES-1:0] merged_strb = wi_old_strb | wi_strb;
-    wire                merge_need = !(&merged_strb) &&
-                                     (wi_rmw || (cfg_ecc_en && (word_partial(merged_strb) !=
-                                                                {LINE_WORDS{1'b0}})));
+    wire                merge_full = &merged_strb;
+    wire                merge_need = !merge_full &&
+                                     (wi_rmw || wi_h_rmw ||
+                                      (cfg_ecc_en && (word_partial(merged_strb) !=
+                                                      {LINE_WORDS{1'b0}})));
     wire                merge = wi_valid && wi_hit_any && wi_h_open && (wi_h_need || !merge_need);
     wire                alloc = wi_valid && !merge && alloc_avail;
     wire                alloc_need = !(&wi_strb) &&
@@ -250,9 +271,15 @@ module fl_wbuf_ctrl #(
 
     // ------------------------------------------------------------------ line free
     // Drained, and no read can still use the line's data: not held for the read checks of
-    // the last two cycles or by the read queue, no forward and no drain read in flight.
-    assign line_free = valid_reg & drained_reg & ~rdq_line_ref & ~hold1_reg & ~hold2_reg &
-                       ~fwd_busy_vec & ~(drd_valid_reg ? drd_line_vec : {WB_LINES{1'b0}});
+    // the last two cycles or by the read queue, no forward and no drain read in flight. No
+    // fill RD of the line in flight either (issued now or earlier, data not yet merged or
+    // dropped): its data must never reach a reused line. line_end: the same without the
+    // forwards accepted now or last cycle (they read the RAM and the pool entry in these
+    // cycles); the line is then done for the read check: after the drain read nothing
+    // references it.
+    assign line_end  = valid_reg & drained_reg & ~rdq_line_ref & ~hold1_reg & ~hold2_reg &
+                       ~(drd_valid_reg ? drd_line_vec : {WB_LINES{1'b0}}) & ~fill_busy_now;
+    assign line_free = line_end & ~fwd_busy_vec;
 
     // ------------------------------------------------------------------ per-line datapath
     wire [WB_LINES-1:0] poison_ev_vec;
@@ -262,6 +289,7 @@ module fl_wbuf_ctrl #(
             reg  [   LADDR_W-1:0] tag_reg;
             reg  [LINE_BYTES-1:0] strb_reg;
             reg  [LINE_WORDS-1:0] poison_reg;
+            reg                   rmw_reg;
             // Fill after a same-cycle merge: it takes only bytes neither holds.
             wire [LINE_BYTES-1:0] strb_pre_fill = strb_reg |
                                                   (merge_vec[gl] ? wi_strb : {LINE_BYTES{1'b0}});
@@ -288,9 +316,18 @@ module fl_wbuf_ctrl #(
                 end
             end
 
+            always @(posedge clk) begin
+                if (alloc_vec[gl]) begin
+                    rmw_reg <= wi_rmw;
+                end else if (merge_vec[gl] && wi_rmw) begin
+                    rmw_reg <= 1'b1;
+                end
+            end
+
             assign tag_flat[gl*LADDR_W+:LADDR_W]           = tag_reg;
             assign strb_flat[gl*LINE_BYTES+:LINE_BYTES]    = strb_reg;
             assign poison_flat[gl*LINE_WORDS+:LINE_WORDS]  = poison_reg;
+            assign rmw_vec[gl]                             = rmw_reg;
             assign full_vec[gl]                            = &strb_reg;
             assign poison_ev_vec[gl]                       = poison_new != {LINE_WORDS{1'b0}};
         end
@@ -301,21 +338,31 @@ module fl_wbuf_ctrl #(
     wire [WB_LINES-1:0] newest_next = ((newest_reg & ~(alloc ? wi_hit : {WB_LINES{1'b0}})) |
                                        alloc_vec) & ~line_free;
     wire [WB_LINES-1:0] drained_next = (drained_reg | drain_vec) & ~alloc_vec;
+    // Fill need after a merge: merge_need, or, while a fill RD of the line is in flight
+    // (issued now or earlier), every line that is not complete keeps it: that fill completes
+    // the line and the write queue waits for it (no second fill RD, and no read partial hit
+    // can meet a line whose need fell while a fill is in flight). A merge that completes the
+    // line ends the need at once, also with a fill in flight: the fill then brings no byte,
+    // is dropped at arrival (or, landed, merged without effect), and holds the line until
+    // then (fill_busy). A fill RD that issues for a line without need (its need fell in the
+    // cycle before, the write queue's pick saw it set) sets it again unless the line is
+    // complete, so that the fill is taken.
+    wire [WB_LINES-1:0] merge_keep = merge_full ? {WB_LINES{1'b0}} :
+                                     (merge_need ? {WB_LINES{1'b1}} : fill_busy_now);
     wire [WB_LINES-1:0] fill_set = (rc_fill ? rc_hit : {WB_LINES{1'b0}}) |
-                                   (merge_need ? merge_vec : {WB_LINES{1'b0}});
-    // A merge that writes every byte of a line allocated in the previous cycle ends its fill
-    // need: the write queue offers the line from the cycle after that merge on, so no fill RD
-    // for it can have issued. Later, the buffer cannot tell whether the fill RD has issued
-    // (its data could still arrive, possibly after the line is reused), so the need stays
-    // until the fill is merged; the fill then takes no byte (fc_fsel is zero).
-    wire [WB_LINES-1:0] fill_clr = (&merged_strb) ? (merge_vec & young_reg) :
-                                                    {WB_LINES{1'b0}};
+                                   (fill_issue_vec & ~full_vec & ~merge_vec & ~drained_reg);
+    wire [WB_LINES-1:0] fill_kept = (fill_need_reg & ~merge_vec) | (merge_vec & merge_keep) |
+                                    fill_set;
     // A drained line needs no fill: its write queue entry is gone with the WR, so no fill RD
     // can follow (a read check of the cycle before may have set the need; its read then goes
     // to DRAM, see rco_fwd).
-    wire [WB_LINES-1:0] fill_need_next = (((fill_need_reg | fill_set) & ~fc_vec & ~fill_clr &
-                                           ~drain_vec) & ~alloc_vec) |
+    wire [WB_LINES-1:0] fill_need_next = (fill_kept & ~fc_vec & ~drain_vec & ~alloc_vec) |
                                          (alloc_need ? alloc_vec : {WB_LINES{1'b0}});
+    // A fill ends when it is merged (direct or from the landing RAM) or dropped at arrival.
+    wire [WB_LINES-1:0] fill_drop_vec = (fill_valid && !fill_line_ok) ? fill_line_vec :
+                                                                        {WB_LINES{1'b0}};
+    wire [WB_LINES-1:0] fill_busy_next = (fill_busy_reg & ~fc_vec & ~fill_drop_vec) |
+                                         fill_issue_vec;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -323,17 +370,17 @@ module fl_wbuf_ctrl #(
             newest_reg    <= {WB_LINES{1'b0}};
             drained_reg   <= {WB_LINES{1'b0}};
             fill_need_reg <= {WB_LINES{1'b0}};
+            fill_busy_reg <= {WB_LINES{1'b0}};
             hold1_reg     <= {WB_LINES{1'b0}};
             hold2_reg     <= {WB_LINES{1'b0}};
-            young_reg     <= {WB_LINES{1'b0}};
         end else begin
             valid_reg     <= valid_next;
             newest_reg    <= newest_next;
             drained_reg   <= drained_next;
             fill_need_reg <= fill_need_next;
+            fill_busy_reg <= fill_busy_next;
             hold1_reg     <= rc_ref;
             hold2_reg     <= hold1_reg;
-            young_reg     <= alloc_vec;
         end
     end
 

@@ -74,6 +74,9 @@ module fl_wbuf_tb #(
     output wire [8*LINE_BYTES-1:0] drain_rsp_data,
     output wire [LINE_BYTES-1:0]   drain_rsp_strb,
     output wire [7:0]              drain_rsp_poison,
+    // ---------------------------------------------------------------- fill RD issue
+    input  wire                    fill_issue_valid,
+    input  wire [WB_W-1:0]         fill_issue_line,
     // ---------------------------------------------------------------- fill
     input  wire                    fill_valid,
     input  wire [WB_W-1:0]         fill_line,
@@ -132,6 +135,8 @@ module fl_wbuf_tb #(
         .drain_rsp_data  (drain_rsp_data),
         .drain_rsp_strb  (drain_rsp_strb),
         .drain_rsp_poison(drain_rsp_poison),
+        .fill_issue_valid(fill_issue_valid),
+        .fill_issue_line (fill_issue_line),
         .fill_valid      (fill_valid),
         .fill_line       (fill_line),
         .fill_data       (fill_data),

@@ -3,11 +3,12 @@ scheduler's column commands for writes and the DFI datapath (fl_wrq, fl_sched, f
 DRAM image.
 
 - An entry is made for every allocated line (wao_valid, with wao_prev as its dependency).
-- At most one column command per cycle: a fill RD for an entry whose wb_need_fill is set, or a
-  WR (drain_req) for an entry whose wb_need_fill is clear. The scheduler picks in cycle c and
-  issues in c+1, so a command in cycle t uses the line status of cycle t-1, and the first
-  command of an entry comes two cycles after its wao_valid. An entry neither fills nor drains
-  before the older line of its address has issued its WR.
+- At most one column command per cycle: a fill RD (fill_issue_valid/line in its cycle) for an
+  entry whose wb_need_fill is set, or a WR (drain_req) for an entry whose wb_need_fill is
+  clear. The scheduler picks in cycle c and issues in c+1, so a command in cycle t uses the
+  line status of cycle t-1, and the first command of an entry comes two cycles after its
+  wao_valid. An entry neither fills nor drains before the older line of its address has
+  issued its WR.
 - Fill data returns in command order a fixed latency after the RD (at least four cycles),
   taken from the DRAM image at return, with fill_uerr for poisoned or injected words.
 - Drain data is written into the DRAM image where drain_rsp_strb is set; poisoned words are
@@ -112,6 +113,7 @@ class WbufDrainSide:
         drain_c = [e for e in live if not (need_fill >> e["line"]) & 1 and not e["fill_out"]
                    and t - e["fill_ret"] >= 1]
         cmd = None
+        dut.fill_issue_valid.value = 0
         if self.late_fill:
             # A line that drained while a read waits for its fill (see late_fill).
             for L, mid in model.occupant.items():
@@ -121,6 +123,8 @@ class WbufDrainSide:
                     self.late_out.add(L)
                     self.fills.append((t + self.fill_lat, L, ln["laddr"]))
                     self.fill_log.append((t, L))
+                    dut.fill_issue_valid.value = 1
+                    dut.fill_issue_line.value = L
                     model.fill_issued(t, L)
                     self.late_fills += 1
                     cmd = ("late", None)
@@ -148,6 +152,8 @@ class WbufDrainSide:
             e["fills"] += 1
             self.fills.append((t + self.fill_lat, e["line"], e["laddr"]))
             self.fill_log.append((t, e["line"]))
+            dut.fill_issue_valid.value = 1
+            dut.fill_issue_line.value = e["line"]
             model.fill_issued(t, e["line"])
         if cmd is not None and cmd[0] == "wr":
             e = cmd[1]
@@ -183,6 +189,8 @@ class WbufDrainSide:
         dut = self.dut
         dut.drain_req_valid.value = 0
         dut.drain_req_line.value = 0
+        dut.fill_issue_valid.value = 0
+        dut.fill_issue_line.value = 0
         dut.fill_valid.value = 0
         dut.fill_line.value = 0
         dut.fill_data.value = 0
