@@ -324,9 +324,9 @@ module fl_bank_rank #(
     reg  [CNT_W-1:0] faw_reg[0:FAW_N-1];
     reg  [CNT_W-1:0] faw_next[0:FAW_N-1];
     reg  [CODE_W-1:0] faw_code;
-    integer k;
 
-    always @* begin
+    always @* begin : p_faw_next
+        integer k;
         for (k = 0; k < FAW_N; k = k + 1) begin
             faw_next[k] = f_dec(faw_reg[k]);
         end
@@ -346,7 +346,8 @@ module fl_bank_rank #(
         end
     end
 
-    always @(posedge clk) begin
+    always @(posedge clk) begin : p_faw_reg
+        integer k;
         if (rst) begin
             for (k = 0; k < FAW_N; k = k + 1) begin
                 faw_reg[k] <= {CNT_W{1'b0}};

@@ -51,8 +51,8 @@ module fl_dfi_cmd #(
     output wire                                odt_idle
 );
 
-    localparam integer NPH     = `FL_PHASES;
-    localparam integer AW      = `FL_DFI_ADDR_W;
+    localparam integer NPH = `FL_PHASES;
+    localparam integer AW = `FL_DFI_ADDR_W;
     // ODT window: 8 DRAM clocks starting CWL-2 after the WR.
     localparam integer ODT_LEN = 8;
     localparam integer CWL_MIN = 2;
@@ -60,7 +60,7 @@ module fl_dfi_cmd #(
     // Schedule bits: latest window end is phase 3 + CWL_MAX - 2 + ODT_LEN - 1, rounded up to a
     // whole number of cycles.
     localparam integer ODT_SPAN = ((3 + CWL_MAX - CWL_MIN + ODT_LEN + NPH - 1) / NPH) * NPH;
-    localparam integer SW       = 6;  // width of a DRAM-clock offset inside the schedule
+    localparam integer SW = 6;  // width of a DRAM-clock offset inside the schedule
 
     localparam [15:0] CWL_MIN_V = CWL_MIN[15:0];
     localparam [15:0] CWL_MAX_V = CWL_MAX[15:0];
@@ -200,9 +200,13 @@ module fl_dfi_cmd #(
     reg [NPH*NUM_RANKS-1:0] cs_n_next;
     reg [NPH-1:0]           ph_load;
     reg [NPH-1:0]           ph_row;
-    integer                 k;
+    // Chip selects as continuous terms: a function called inside a branch of the block would
+    // leave its argument unassigned on the other paths (a latch for synthesis).
+    wire [NUM_RANKS-1:0]    col_cs_n = ~rank_sel(col_rank);
+    wire [NUM_RANKS-1:0]    row_cs_n = ~rank_sel(row_rank);
 
-    always @* begin
+    always @* begin : p_phase
+        integer k;
         addr_next  = {NPH * AW{1'b0}};
         bank_next  = {NPH * BA_W{1'b0}};
         bg_next    = {NPH * BG_W{1'b0}};
@@ -216,7 +220,7 @@ module fl_dfi_cmd #(
                 addr_next[k*AW+:AW]             = col_addr;
                 bank_next[k*BA_W+:BA_W]         = col_ba;
                 bg_next[k*BG_W+:BG_W]           = col_bg;
-                cs_n_next[k*NUM_RANKS+:NUM_RANKS] = ~rank_sel(col_rank);
+                cs_n_next[k*NUM_RANKS+:NUM_RANKS] = col_cs_n;
             end else if (row_used && (cmd_row_phase == k[`FL_PHASE_W-1:0])) begin
                 ph_load[k]              = 1'b1;
                 ph_row[k]               = 1'b1;
@@ -225,7 +229,7 @@ module fl_dfi_cmd #(
                 bg_next[k*BG_W+:BG_W]   = row_bg;
                 act_n_next[k]           = !row_act;
                 if (row_cs) begin
-                    cs_n_next[k*NUM_RANKS+:NUM_RANKS] = ~rank_sel(row_rank);
+                    cs_n_next[k*NUM_RANKS+:NUM_RANKS] = row_cs_n;
                 end
             end
         end
@@ -236,11 +240,11 @@ module fl_dfi_cmd #(
     reg  [    NUM_RANKS-1:0] cke_run;
     reg  [NPH*NUM_RANKS-1:0] cke_next;
     wire [    NUM_RANKS-1:0] row_rank_sel;
-    integer                  kc;
 
-    assign row_rank_sel = rank_sel(row_rank);
+    assign row_rank_sel = ~row_cs_n;
 
-    always @* begin
+    always @* begin : p_cke
+        integer kc;
         cke_run  = cke_reg;
         cke_next = {NPH * NUM_RANKS{1'b0}};
         for (kc = 0; kc < NPH; kc = kc + 1) begin
@@ -266,8 +270,6 @@ module fl_dfi_cmd #(
     reg  [              SW-1:0] cwl_lim;
     wire [              SW-1:0] odt_start;
     wire [       NUM_RANKS-1:0] odt_rank;
-    integer                     r;
-    integer                     i;
 
     always @* begin
         cwl_lim = cfg_cwl[SW-1:0];
@@ -280,10 +282,11 @@ module fl_dfi_cmd #(
 
     assign odt_start = {{(SW - `FL_PHASE_W) {1'b0}}, cmd_col_phase} + cwl_lim -
         CWL_MIN_V[SW-1:0];
-    assign odt_rank  = (cmd_col_valid && cmd_col_write) ? rank_sel(col_rank) :
-        {NUM_RANKS{1'b0}};
+    assign odt_rank  = (cmd_col_valid && cmd_col_write) ? ~col_cs_n : {NUM_RANKS{1'b0}};
 
-    always @* begin
+    always @* begin : p_odt_all
+        integer r;
+        integer i;
         odt_all = odt_sched_reg;
         for (r = 0; r < NUM_RANKS; r = r + 1) begin
             for (i = 0; i < ODT_SPAN; i = i + 1) begin
@@ -295,15 +298,18 @@ module fl_dfi_cmd #(
         end
     end
 
-    always @* begin
+    always @* begin : p_odt_next
+        integer r;
+        integer i;
         odt_next       = {NPH * NUM_RANKS{1'b0}};
         odt_sched_next = {NUM_RANKS * ODT_SPAN{1'b0}};
         for (r = 0; r < NUM_RANKS; r = r + 1) begin
             for (i = 0; i < NPH; i = i + 1) begin
                 odt_next[i*NUM_RANKS+r] = odt_all[r*ODT_SPAN+i];
             end
-            odt_sched_next[r*ODT_SPAN+:ODT_SPAN] = {{NPH{1'b0}},
-                odt_all[r*ODT_SPAN+NPH+:ODT_SPAN-NPH]};
+            odt_sched_next[r*ODT_SPAN+:ODT_SPAN] = {
+                {NPH{1'b0}}, odt_all[r*ODT_SPAN+NPH+:ODT_SPAN-NPH]
+            };
         end
     end
 
@@ -316,7 +322,6 @@ module fl_dfi_cmd #(
     reg [NPH*NUM_RANKS-1:0] cke_out_reg;
     reg [NPH*NUM_RANKS-1:0] odt_reg;
     reg [NPH-1:0]           reset_n_reg;
-    integer                 kr;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -340,7 +345,8 @@ module fl_dfi_cmd #(
 
     // Address and bank pins load only on phases that carry a command (they are don't-care
     // under deselect).
-    always @(posedge clk) begin
+    always @(posedge clk) begin : p_pins
+        integer kr;
         for (kr = 0; kr < NPH; kr = kr + 1) begin
             if (ph_load[kr]) begin
                 addr_reg[kr*AW+:AW]     <= addr_next[kr*AW+:AW];

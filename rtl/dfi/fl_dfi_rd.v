@@ -65,23 +65,23 @@ module fl_dfi_rd #(
     output wire                               rd_idle
 );
 
-    localparam integer NPH       = `FL_PHASES;
-    localparam integer WORDS     = `FL_BL;
-    localparam integer LANE_W    = DQ_W + 8;
-    localparam integer PH_W      = 2 * LANE_W;
-    localparam integer CW_W      = DQ_W + ECC_W;        // one received code word
-    localparam integer NBANK     = 1 << BANK_W;
+    localparam integer NPH = `FL_PHASES;
+    localparam integer WORDS = `FL_BL;
+    localparam integer LANE_W = DQ_W + 8;
+    localparam integer PH_W = 2 * LANE_W;
+    localparam integer CW_W = DQ_W + ECC_W;  // one received code word
+    localparam integer NBANK = 1 << BANK_W;
     localparam integer TRDEN_MAX = 63;
     // Schedule bits: latest enable is phase 3 + TRDEN_MAX + 3, rounded up to whole cycles.
     localparam integer RDEN_SPAN = ((3 + TRDEN_MAX + NPH + NPH - 1) / NPH) * NPH;
-    localparam integer SW        = 7;                    // width of a DRAM-clock offset
+    localparam integer SW = 7;  // width of a DRAM-clock offset
     // Reads in flight: at most one per ROB entry and one per fill line, and at most one RD
     // per cycle over the read latency; 32 covers trddata_en + tphy_rdlat up to 100 nCK.
-    localparam integer RD_BOUND  = ROB_DEPTH + (1 << WB_W);
+    localparam integer RD_BOUND = ROB_DEPTH + (1 << WB_W);
     localparam integer TAGQ_DEPTH = (RD_BOUND < 32) ? RD_BOUND : 32;
-    localparam integer CB_W      = COL_W - 3;           // column of the burst (bits 2:0 = 0)
-    localparam integer IDX_W     = TAG_W - 1;           // ROB entry or fill line
-    localparam integer TAGQ_W    = TAG_W + BANK_W + ROW_W + CB_W;
+    localparam integer CB_W = COL_W - 3;  // column of the burst (bits 2:0 = 0)
+    localparam integer IDX_W = TAG_W - 1;  // ROB entry or fill line
+    localparam integer TAGQ_W = TAG_W + BANK_W + ROW_W + CB_W;
     localparam [15:0] TRDEN_MAX_V = TRDEN_MAX[15:0];
 
     initial begin
@@ -116,11 +116,11 @@ module fl_dfi_rd #(
     reg  [NBANK*ROW_W-1:0] row_tbl_reg;
     wire                   act_valid;
     reg  [      ROW_W-1:0] rd_row;
-    integer                b;
 
     assign act_valid = cmd_row_valid && (cmd_row_type == `FL_ROW_ACT);
 
-    always @* begin
+    always @* begin : p_rd_row
+        integer b;
         rd_row = {ROW_W{1'b0}};
         for (b = 0; b < NBANK; b = b + 1) begin
             if (cmd_col_bank == b[BANK_W-1:0]) begin
@@ -129,7 +129,8 @@ module fl_dfi_rd #(
         end
     end
 
-    always @(posedge clk) begin
+    always @(posedge clk) begin : p_row_tbl
+        integer b;
         for (b = 0; b < NBANK; b = b + 1) begin
             if (act_valid && (cmd_row_bank == b[BANK_W-1:0])) begin
                 row_tbl_reg[b*ROW_W+:ROW_W] <= cmd_row_row;
@@ -138,8 +139,9 @@ module fl_dfi_rd #(
     end
 
     // ---------------------------------------------------------------- read tag FIFO
-    // One entry per RD in command order: {tag, bank, row, col[COL_W-1:3]}. A RD that finds the FIFO full
-    // (beyond the supported latencies) gets no dfi_rddata_en, so later reads stay aligned.
+    // One entry per RD in command order: {tag, bank, row, col[COL_W-1:3]}. A RD that finds the
+    // FIFO full (beyond the supported latencies) gets no dfi_rddata_en, so later reads stay
+    // aligned.
     wire                          rd_issue;
     wire                          tagq_ready;
     wire                          rd_accept;
@@ -174,7 +176,6 @@ module fl_dfi_rd #(
     reg  [       SW-1:0] trden_lim;
     wire [       SW-1:0] rden_start;
     reg  [      NPH-1:0] rden_reg;
-    integer              i;
 
     always @* begin
         trden_lim = cfg_rddata_en[SW-1:0];
@@ -185,7 +186,8 @@ module fl_dfi_rd #(
 
     assign rden_start = {{(SW - `FL_PHASE_W) {1'b0}}, cmd_col_phase} + trden_lim;
 
-    always @* begin
+    always @* begin : p_rden
+        integer i;
         rden_all = rden_sched_reg;
         for (i = 0; i < RDEN_SPAN; i = i + 1) begin
             if (rd_accept && (i[SW-1:0] >= rden_start) && (i[SW-1:0] < rden_start + 7'd4)) begin
@@ -219,10 +221,12 @@ module fl_dfi_rd #(
     reg  [NPH*PH_W-1:0] asm_reg;
     reg  [NPH*PH_W-1:0] line_slots;
     reg  [NPH*PH_W-1:0] asm_next;
-    integer             k;
-    integer             s;
 
-    always @* begin
+    // Both loop variables are assigned on every path (s is only stepped for valid phases).
+    always @* begin : p_gather
+        integer k;
+        integer s;
+        s          = 0;
         pre        = {1'b0, cnt_reg};
         line_done  = 1'b0;
         any_sel    = {NPH{1'b0}};
@@ -256,10 +260,10 @@ module fl_dfi_rd #(
     reg [WORDS*CW_W-1:0] cap_word_reg;
     reg [    TAGQ_W-1:0] cap_info_reg;
     reg [WORDS*CW_W-1:0] line_words;
-    integer              w;
 
     // Received code words: beat w = slot w/2, half w%2.
-    always @* begin
+    always @* begin : p_words
+        integer w;
         for (w = 0; w < WORDS; w = w + 1) begin
             line_words[w*CW_W+:CW_W] = line_slots[w*LANE_W+:CW_W];
         end
@@ -277,7 +281,8 @@ module fl_dfi_rd #(
         end
     end
 
-    always @(posedge clk) begin
+    always @(posedge clk) begin : p_capture
+        integer s;
         for (s = 0; s < NPH; s = s + 1) begin
             if (any_sel[s]) begin
                 asm_reg[s*PH_W+:PH_W] <= asm_next[s*PH_W+:PH_W];

@@ -49,21 +49,21 @@ module fl_dfi_wr #(
     output wire                                   wr_idle
 );
 
-    localparam integer NPH      = `FL_PHASES;
-    localparam integer WORDS    = `FL_BL;
-    localparam integer LANE_W   = DQ_W + 8;             // one beat: DQ and the ECC lane
-    localparam integer LANE_B   = LANE_W / 8;           // byte lanes of a beat
-    localparam integer WORD_B   = DQ_W / 8;             // strobes of a word
-    localparam integer PH_W     = 2 * LANE_W;           // data of one phase
-    localparam integer PH_MW    = 2 * LANE_B;           // mask of one phase
+    localparam integer NPH = `FL_PHASES;
+    localparam integer WORDS = `FL_BL;
+    localparam integer LANE_W = DQ_W + 8;  // one beat: DQ and the ECC lane
+    localparam integer LANE_B = LANE_W / 8;  // byte lanes of a beat
+    localparam integer WORD_B = DQ_W / 8;  // strobes of a word
+    localparam integer PH_W = 2 * LANE_W;  // data of one phase
+    localparam integer PH_MW = 2 * LANE_B;  // mask of one phase
     localparam integer WRLAT_MIN = `FL_PHY_WRLAT_MIN;
     localparam integer WRLAT_MAX = 31;
     // Cycles from issue to the pop of a line: floor((p + W) / 4), at most POP_MAX.
-    localparam integer POP_MAX  = (3 + WRLAT_MAX) / NPH;
+    localparam integer POP_MAX = (3 + WRLAT_MAX) / NPH;
     // Lines between the write-queue push (end of c+2) and the pop (cycle c + POP_MAX).
     localparam integer WQ_DEPTH = POP_MAX - 2;
-    localparam integer WQ_W     = `FL_PHASE_W + WORDS * (LANE_W + LANE_B);
-    localparam integer OW       = 7;                    // width of p + W
+    localparam integer WQ_W = `FL_PHASE_W + WORDS * (LANE_W + LANE_B);
+    localparam integer OW = 7;  // width of p + W
     // Check bits XORed into a poisoned word: a double error in the Hamming bits, which the
     // decoder reports as uncorrectable.
     localparam [ECC_W-1:0] POISON = {{(ECC_W - 2) {1'b0}}, 2'b11};
@@ -98,7 +98,6 @@ module fl_dfi_wr #(
     wire [`FL_PHASE_W-1:0] wr_first_phase;
     reg  [   POP_MAX-1:0] pop_sched_reg;
     reg  [   POP_MAX-1:0] pop_sched_next;
-    integer               i;
 
     assign wr_issue        = cmd_col_valid && cmd_col_write;
     assign drain_req_valid = wr_issue;
@@ -117,7 +116,8 @@ module fl_dfi_wr #(
     assign wr_pop_delay   = wr_offset[OW-1:2];
     assign wr_first_phase = wr_offset[1:0];
 
-    always @* begin
+    always @* begin : p_pop_sched
+        integer i;
         pop_sched_next = {1'b0, pop_sched_reg[POP_MAX-1:1]};
         for (i = 1; i <= POP_MAX; i = i + 1) begin
             if (wr_issue && (wr_pop_delay == i[OW-3:0])) begin
@@ -250,15 +250,15 @@ module fl_dfi_wr #(
     wire [WORDS*LANE_B-1:0] head_mask;
     reg  [    NPH*PH_W-1:0] rot_data;
     reg  [   NPH*PH_MW-1:0] rot_mask;
-    integer                 k;
-    integer                 s;
 
     assign head_beats = wq_head[0+:WORDS*LANE_W];
     assign head_mask  = wq_head[WORDS*LANE_W+:WORDS*LANE_B];
     assign head_phase = wq_head[WQ_W-1-:`FL_PHASE_W];
 
     // Rotate by the first phase: output phase k carries slot (k - first) mod 4.
-    always @* begin
+    always @* begin : p_rotate
+        integer k;
+        integer s;
         rot_data = {NPH * PH_W{1'b0}};
         rot_mask = {NPH * PH_MW{1'b0}};
         for (k = 0; k < NPH; k = k + 1) begin
@@ -281,11 +281,11 @@ module fl_dfi_wr #(
     reg  [  NPH*PH_MW-1:0] carry_mask_reg;
     reg  [        NPH-1:0] take_new;
     reg                    ev_wr_reg;
-    integer                kp;
 
     // take_new[k]: phase k of the next output comes from the popped line (else from the
     // carry). Lines are at least BL/2 clocks apart, so the two never claim one phase.
-    always @* begin
+    always @* begin : p_take
+        integer kp;
         for (kp = 0; kp < NPH; kp = kp + 1) begin
             take_new[kp]      = wq_pop && (kp[`FL_PHASE_W-1:0] >= head_phase);
             en_next[kp]       = take_new[kp] || carry_en_reg[kp];
@@ -305,7 +305,8 @@ module fl_dfi_wr #(
         end
     end
 
-    always @(posedge clk) begin
+    always @(posedge clk) begin : p_data
+        integer kp;
         for (kp = 0; kp < NPH; kp = kp + 1) begin
             if (take_new[kp]) begin
                 data_reg[kp*PH_W+:PH_W]   <= rot_data[kp*PH_W+:PH_W];

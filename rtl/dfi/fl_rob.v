@@ -43,6 +43,7 @@ module fl_rob #(
     input  wire                          fwd_valid,
     input  wire [     $clog2(DEPTH)-1:0] fwd_rob_idx,
     input  wire [            LINE_W-1:0] fwd_data,
+    input  wire [                   7:0] fwd_uerr,       // per word, as rd_uerr (poison)
     output wire                          fwd_credit,
     // ---------------------------------------------------------------- responses
     output wire [              NREQ-1:0] rsp_valid,
@@ -57,17 +58,17 @@ module fl_rob #(
     output wire                          rob_empty
 );
 
-    localparam integer IDX_W      = $clog2(DEPTH);
-    localparam integer REQ_W      = $clog2(NREQ);
-    localparam integer KEY_W      = REQ_W + AXI_ID_W;
-    localparam integer WORDS      = 8;
+    localparam integer IDX_W = $clog2(DEPTH);
+    localparam integer REQ_W = $clog2(NREQ);
+    localparam integer KEY_W = REQ_W + AXI_ID_W;
+    localparam integer WORDS = 8;
     // Forward FIFO: 8 lines; credit while at least 5 are free (one accepted this cycle plus
     // up to four accepted in earlier cycles and not yet delivered).
-    localparam integer FWD_DEPTH  = 8;
-    localparam integer FWD_LAT    = 4;
-    localparam integer FWD_W      = IDX_W + LINE_W;
-    localparam integer FWD_LVL_W  = $clog2(FWD_DEPTH + 1);
-    localparam integer FWD_MAX_I  = FWD_DEPTH - FWD_LAT - 1;
+    localparam integer FWD_DEPTH = 8;
+    localparam integer FWD_LAT = 4;
+    localparam integer FWD_W = IDX_W + WORDS + LINE_W;
+    localparam integer FWD_LVL_W = $clog2(FWD_DEPTH + 1);
+    localparam integer FWD_MAX_I = FWD_DEPTH - FWD_LAT - 1;
     localparam [FWD_LVL_W-1:0] FWD_LEVEL_MAX = FWD_MAX_I[FWD_LVL_W-1:0];
 
     initial begin
@@ -90,7 +91,8 @@ module fl_rob #(
     end
 
     // ---------------------------------------------------------------- entry fields
-    // Written at allocation; the error flags are cleared there and set by the DRAM line.
+    // Written at allocation; the error flags are cleared there and set by the DRAM line or
+    // the forward (a forward carries the buffer's poison flags and no corrected error).
     reg  [   DEPTH*REQ_W-1:0] req_reg;
     reg  [DEPTH*AXI_ID_W-1:0] id_reg;
     reg  [  DEPTH*META_W-1:0] meta_reg;
@@ -100,7 +102,8 @@ module fl_rob #(
     wire [         DEPTH-1:0] alloc_oh;
     wire [         DEPTH-1:0] rd_oh;
     wire [         DEPTH-1:0] rd_store_oh;
-    integer                   e;
+    wire [         DEPTH-1:0] fwd_oh;
+    wire [         WORDS-1:0] fwd_head_uerr;
 
     genvar ge;
     generate
@@ -110,7 +113,8 @@ module fl_rob #(
         end
     endgenerate
 
-    always @(posedge clk) begin
+    always @(posedge clk) begin : p_fields
+        integer e;
         for (e = 0; e < DEPTH; e = e + 1) begin
             if (alloc_oh[e]) begin
                 req_reg[e*REQ_W+:REQ_W]          <= a_rd_req;
@@ -122,6 +126,9 @@ module fl_rob #(
             end else if (rd_store_oh[e]) begin
                 uerr_reg[e*WORDS+:WORDS]         <= rd_uerr;
                 cerr_reg[e]                      <= rd_cerr;
+            end else if (fwd_oh[e]) begin
+                uerr_reg[e*WORDS+:WORDS]         <= fwd_head_uerr;
+                cerr_reg[e]                      <= 1'b0;
             end
         end
     end
@@ -136,7 +143,6 @@ module fl_rob #(
     wire [FWD_LVL_W-1:0] fwd_level;
     wire [    IDX_W-1:0] fwd_head_idx;
     wire [   LINE_W-1:0] fwd_head_data;
-    wire [    DEPTH-1:0] fwd_oh;
 
     assign fwd_wr = fwd_head_valid && !rd_valid;
 
@@ -148,7 +154,7 @@ module fl_rob #(
         .rst    (rst),
         .s_valid(fwd_valid),
         .s_ready(fwd_ready),
-        .s_data ({fwd_rob_idx, fwd_data}),
+        .s_data ({fwd_rob_idx, fwd_uerr, fwd_data}),
         .m_valid(fwd_head_valid),
         .m_ready(fwd_wr),
         .m_data (fwd_head),
@@ -156,6 +162,7 @@ module fl_rob #(
     );
 
     assign fwd_head_idx  = fwd_head[FWD_W-1-:IDX_W];
+    assign fwd_head_uerr = fwd_head[LINE_W+:WORDS];
     assign fwd_head_data = fwd_head[LINE_W-1:0];
     // fwd_ready is high whenever the level allows a credit; it is part of the term so that
     // the credit is never high while the FIFO would refuse a line.
@@ -184,7 +191,8 @@ module fl_rob #(
     // Arriving line: releasable at once when its entry is the head of its ID.
     assign byp_valid = (rd_oh & ent_head_ok) != {DEPTH{1'b0}};
 
-    always @* begin
+    always @* begin : p_byp_req
+        integer e;
         byp_req = {REQ_W{1'b0}};
         for (e = 0; e < DEPTH; e = e + 1) begin
             byp_req = byp_req | (req_reg[e*REQ_W+:REQ_W] & {REQ_W{rd_oh[e]}});
@@ -219,8 +227,9 @@ module fl_rob #(
 
     generate
         for (ge = 0; ge < DEPTH; ge = ge + 1) begin : g_key
-            assign ent_key[ge*KEY_W+:KEY_W] = {req_reg[ge*REQ_W+:REQ_W],
-                id_reg[ge*AXI_ID_W+:AXI_ID_W]};
+            assign ent_key[ge*KEY_W+:KEY_W] = {
+                req_reg[ge*REQ_W+:REQ_W], id_reg[ge*AXI_ID_W+:AXI_ID_W]
+            };
         end
     endgenerate
 
@@ -282,7 +291,8 @@ module fl_rob #(
     reg                sel_decerr;
     reg                sel_cerr;
 
-    always @* begin
+    always @* begin : p_sel
+        integer e;
         sel_id     = {AXI_ID_W{1'b0}};
         sel_meta   = {META_W{1'b0}};
         sel_uerr   = {WORDS{1'b0}};

@@ -56,7 +56,6 @@ module fl_rob_order #(
     wire [      DEPTH-1:0] pass_oh;
     reg  [      IDX_W-1:0] rel_next;
     reg                    rel_tail;
-    integer                e;
 
     genvar ge;
     generate
@@ -75,7 +74,8 @@ module fl_rob_order #(
     assign prev_exists = link_here != {DEPTH{1'b0}};
 
     // Next pointer and tail bit of the released entry (AND-OR select by the one-hot).
-    always @* begin
+    always @* begin : p_rel
+        integer e;
         rel_next = {IDX_W{1'b0}};
         rel_tail = 1'b0;
         for (e = 0; e < DEPTH; e = e + 1) begin
@@ -84,7 +84,8 @@ module fl_rob_order #(
         end
     end
 
-    always @(posedge clk) begin
+    always @(posedge clk) begin : p_state
+        integer e;
         if (rst) begin
             valid_reg <= {DEPTH{1'b0}};
             done_reg  <= {DEPTH{1'b0}};
@@ -118,7 +119,8 @@ module fl_rob_order #(
     end
 
     // The next pointer is meaningful only while the tail bit is clear.
-    always @(posedge clk) begin
+    always @(posedge clk) begin : p_next
+        integer e;
         for (e = 0; e < DEPTH; e = e + 1) begin
             if (alloc_valid && link_here[e]) begin
                 next_reg[e*IDX_W+:IDX_W] <= alloc_idx;

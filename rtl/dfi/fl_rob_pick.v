@@ -60,8 +60,7 @@ module fl_rob_pick #(
         for (gr = 0; gr < NREQ; gr = gr + 1) begin : g_req
             wire [DEPTH-1:0] cand;
             for (ge = 0; ge < DEPTH; ge = ge + 1) begin : g_entry
-                assign cand[ge] = ent_rel_ok[ge] &&
-                    (ent_req[ge*REQ_W+:REQ_W] == gr[REQ_W-1:0]);
+                assign cand[ge] = ent_rel_ok[ge] && (ent_req[ge*REQ_W+:REQ_W] == gr[REQ_W-1:0]);
             end
 
             fl_arb_prio #(

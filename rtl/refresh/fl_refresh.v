@@ -6,11 +6,12 @@
 // CTRL.ref_en rise, self-refresh exit), rank 1 half an interval ahead of rank 0 so that the two
 // ranks' refreshes do not coincide. Each expiry adds one pending refresh; each REF of the rank
 // on the command bus removes one. ref_req: a refresh is pending (the scheduler places it in an
-// idle slot). ref_force: the pending count reached the postponement limit P (REF.postpone_max,
-// values above 8 taken as 8); it stays set until every pending refresh is done. With P = 0 a
-// refresh is due at the start of each interval (pending starts at one), so that it is done
-// before the interval ends: the deadline "REFs since T0 >= floor((T - T0) / tREFI) - P" holds
-// for every P as long as a forced refresh takes less than one tREFI.
+// idle slot). ref_force: the pending count is at the postponement limit P (REF.postpone_max,
+// values above 8 taken as 8): one forced refresh brings it below, the rest wait for idle
+// slots again, so a rank is never held for a burst of refreshes. With P = 0 a refresh is due
+// at the start of each interval (pending starts at one), so that it is done before the
+// interval ends: the deadline "REFs since T0 >= floor((T - T0) / tREFI) - P" holds for every
+// P as long as a forced refresh takes less than one tREFI.
 // ZQ: after REF.zq_interval refreshes of the rank (0 or 1: every refresh) zq_req rises when
 // CTRL.zq_en; a ZQCS or ZQCL of the rank on the bus clears it.
 // Latency: all outputs registered; a REF in cycle t lowers ref_req (pending 0) in cycle t+1.
@@ -164,14 +165,9 @@ module fl_refresh #(
                 end
             end
 
-            // Forced catch-up: from the limit on until nothing is pending.
+            // Forced refresh while the pending count is at the limit (force_at_reg >= 1).
             always @* begin
-                force_next = force_reg;
-                if (pend_next == {PEND_W{1'b0}}) begin
-                    force_next = 1'b0;
-                end else if (pend_next >= force_at_reg) begin
-                    force_next = 1'b1;
-                end
+                force_next = pend_next >= force_at_reg;
             end
 
             // ZQCS request after the programmed number of refreshes.

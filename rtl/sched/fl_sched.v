@@ -5,9 +5,9 @@
 // ZQCS, ZQCL, SRE, SRX, PDE, PDX) per cycle on different DFI phases, as the registered
 // command bus cmd_col_* / cmd_row_* with rd_issue_* / wr_issue_* in the issue cycle.
 // Policy (doc/units/sched.rst): urgent reads, then commands that need no precharge of an open
-// row, then in adaptive mode the history table, then age; an age limit overrides row hits;
-// reads before writes except between the write watermarks or with no read pending; in-order
-// mode serves only the oldest entries of the served queue.
+// row, then in adaptive mode the history table, then age; aged and urgent misses override
+// row hits; reads before writes except between the write watermarks or with no read pending;
+// in-order mode serves only the oldest entries of the served queue.
 // Pipeline: stage 1 (fl_sched_queue, fl_sched_maint; bank summaries fl_sched_bsum one cycle
 // earlier) registers per-entry readiness from the queues and fl_bank's flags in cycle t;
 // stage 2 (fl_sched_colpick, fl_sched_rowpick) picks in t+1; the command is on the bus in
@@ -74,11 +74,8 @@ module fl_sched #(
     // The column phases are not used: a column command issues one cycle after the cycle
     // its flags were registered for, where every phase is legal (doc/units/sched.rst).
     /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
     input  wire [                  NBANK*2-1:0] bank_rd_ph,
     input  wire [                  NBANK*2-1:0] bank_wr_ph,
-`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                  NBANK*2-1:0] bank_act_ph,
     input  wire [                  NBANK*2-1:0] bank_pre_ph,
@@ -138,7 +135,7 @@ module fl_sched #(
     localparam integer TYPE_W = `FL_ROW_TYPE_W;
     localparam integer ADDR_W = `FL_DFI_ADDR_W;
     localparam integer FW = `FL_TM_FW;
-    localparam integer OFF_W = 4;              // back-to-back offset code, 0..8
+    localparam integer OFF_W = 4;  // back-to-back offset code, 0..8
 
     // ------------------------------------------------------------------ parameter checks
     initial begin
@@ -201,14 +198,25 @@ module fl_sched #(
     wire [NUM_RANKS-1:0] rank_hold;
     wire [1:0] rank_block2;
     wire [1:0] rank_stop2;
+    wire [1:0] rank_live2;
+    // A rank inside a rank-wide timing window (tRFC, tZQCS, tZQCL, tMOD, tXS, tXP) or in
+    // power-down or self-refresh has no bank that allows any command. Its entries do not count
+    // as available for the served-queue choice: a write drain whose writes cannot issue would
+    // otherwise hold the reads of the other rank for the whole window.
+    localparam integer BPR = NBANK / 2;
     generate
         if (NUM_RANKS > 1) begin : g_two_ranks
+            wire [NBANK-1:0] any_ok = bank_rd_ok | bank_wr_ok | bank_act_ok | bank_pre_ok;
             assign rank_block2 = rank_block[1:0];
-            assign rank_stop2 = rank_block[1:0] | rank_hold[1:0];
+            assign rank_stop2  = rank_block[1:0] | rank_hold[1:0];
+            assign rank_live2  = {|any_ok[BPR+:BPR], |any_ok[0+:BPR]};
         end else begin : g_one_rank
+            wire [BPR-1:0] any_ok = bank_rd_ok[0+:BPR] | bank_wr_ok[0+:BPR] |
+                bank_act_ok[0+:BPR] | bank_pre_ok[0+:BPR];
             // The absent rank is never addressed; it reads as blocked.
             assign rank_block2 = {1'b1, rank_block[0]};
-            assign rank_stop2 = {1'b1, rank_block[0] | rank_hold[0]};
+            assign rank_stop2  = {1'b1, rank_block[0] | rank_hold[0]};
+            assign rank_live2  = {1'b0, |any_ok};
         end
     endgenerate
 
@@ -324,11 +332,8 @@ module fl_sched #(
     wire [RDQ_DEPTH-1:0] rc_urg;
     wire [RDQ_DEPTH-1:0] rc_aged;
     /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
     // Read-queue entries are always reads.
     wire [RDQ_DEPTH-1:0] rc_rd;
-`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     wire [RDQ_DEPTH-1:0] rc_ap;
     wire [RDQ_DEPTH*PH_W-1:0] rc_ph;
@@ -341,17 +346,14 @@ module fl_sched #(
     wire [NUM_RANKS*RIW-1:0] rw_idx;
     wire [RDQ_DEPTH-1:0] rq_vhit;
     wire [RDQ_DEPTH-1:0] rq_ehit;
-    wire [RDQ_DEPTH-1:0] rq_amiss;
-    wire [RDQ_DEPTH-1:0] rq_ahit;
-    wire [NUM_RANKS-1:0] rq_rank_hit;
+    wire [RDQ_DEPTH-1:0] rq_prio_miss;
+    wire [RDQ_DEPTH-1:0] rq_prio_hit;
+    wire [NUM_RANKS-1:0] rq_rank_pend;
 
     wire [WRQ_DEPTH-1:0] wc_rdy;
     /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
     // Write-queue entries are never urgent.
     wire [WRQ_DEPTH-1:0] wc_urg;
-`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     wire [WRQ_DEPTH-1:0] wc_aged;
     wire [WRQ_DEPTH-1:0] wc_rd;
@@ -366,9 +368,9 @@ module fl_sched #(
     wire [NUM_RANKS*WIW-1:0] ww_idx;
     wire [WRQ_DEPTH-1:0] wq_vhit;
     wire [WRQ_DEPTH-1:0] wq_ehit;
-    wire [WRQ_DEPTH-1:0] wq_amiss;
-    wire [WRQ_DEPTH-1:0] wq_ahit;
-    wire [NUM_RANKS-1:0] wq_rank_hit;
+    wire [WRQ_DEPTH-1:0] wq_prio_miss;
+    wire [WRQ_DEPTH-1:0] wq_prio_hit;
+    wire [NUM_RANKS-1:0] wq_rank_pend;
 
     fl_sched_queue #(
         .N        (RDQ_DEPTH),
@@ -410,6 +412,7 @@ module fl_sched #(
         .tb_ph           (tb_ph),
         .go              (go),
         .rank_stop       (rank_stop2),
+        .rank_live       (rank_live2),
         .serve           (serve_rq),
         .mode_inorder    (mode_inorder),
         .age_tick        (age_tick),
@@ -429,11 +432,11 @@ module fl_sched #(
         .rw_idx          (rw_idx),
         .e_vhit          (rq_vhit),
         .e_ehit          (rq_ehit),
-        .e_amiss         (rq_amiss),
-        .e_ahit          (rq_ahit),
+        .e_prio_miss         (rq_prio_miss),
+        .e_prio_hit          (rq_prio_hit),
         .any_avail       (rq_any_avail),
         .head_aged       (rq_head_aged),
-        .rank_hit        (rq_rank_hit)
+        .rank_pend       (rq_rank_pend)
     );
 
     fl_sched_queue #(
@@ -476,6 +479,7 @@ module fl_sched #(
         .tb_ph           (tb_ph),
         .go              (go),
         .rank_stop       (rank_stop2),
+        .rank_live       (rank_live2),
         .serve           (serve_wq),
         .mode_inorder    (mode_inorder),
         .age_tick        (age_tick),
@@ -495,11 +499,11 @@ module fl_sched #(
         .rw_idx          (ww_idx),
         .e_vhit          (wq_vhit),
         .e_ehit          (wq_ehit),
-        .e_amiss         (wq_amiss),
-        .e_ahit          (wq_ahit),
+        .e_prio_miss         (wq_prio_miss),
+        .e_prio_hit          (wq_prio_hit),
         .any_avail       (wq_any_avail),
         .head_aged       (wq_head_aged),
-        .rank_hit        (wq_rank_hit)
+        .rank_pend       (wq_rank_pend)
     );
 
     fl_sched_bsum #(
@@ -513,13 +517,13 @@ module fl_sched #(
         .rq_bank     (rq_bank),
         .rq_vhit     (rq_vhit),
         .rq_ehit     (rq_ehit),
-        .rq_amiss    (rq_amiss),
-        .rq_ahit     (rq_ahit),
+        .rq_prio_miss    (rq_prio_miss),
+        .rq_prio_hit     (rq_prio_hit),
         .wq_bank     (wq_bank),
         .wq_vhit     (wq_vhit),
         .wq_ehit     (wq_ehit),
-        .wq_amiss    (wq_amiss),
-        .wq_ahit     (wq_ahit),
+        .wq_prio_miss    (wq_prio_miss),
+        .wq_prio_hit     (wq_prio_hit),
         .bs_hit_cnt  (bs_hit_cnt),
         .bs_pre_allow(bs_pre_allow),
         .bs_col_hold (bs_col_hold)
@@ -542,7 +546,7 @@ module fl_sched #(
         .init_done     (init_done),
         .upd_block     (upd_block),
         .rank_block    (rank_block),
-        .rank_hit      (rq_rank_hit | wq_rank_hit),
+        .rank_pend     (rq_rank_pend | wq_rank_pend),
         .ref_req       (ref_req),
         .ref_force     (ref_force),
         .zq_req        (zq_req),
@@ -610,6 +614,7 @@ module fl_sched #(
         .rc_h1           (rc_h1),
         .rc_h2           (rc_h2),
         .rc_miss         (rc_miss),
+        .rq_valid        (rq_valid),
         .rq_bank         (rq_bank),
         .rq_col          (rq_col),
         .rq_tag          (rq_tag),
@@ -622,6 +627,9 @@ module fl_sched #(
         .wc_h1           (wc_h1),
         .wc_h2           (wc_h2),
         .wc_miss         (wc_miss),
+        .wq_valid        (wq_valid),
+        .wq_block        (wq_block),
+        .wq_fill         (wq_fill),
         .wq_bank         (wq_bank),
         .wq_col          (wq_col),
         .wq_older        (wq_older),

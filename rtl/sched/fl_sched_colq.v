@@ -6,10 +6,13 @@
 // the bus now (the back-to-back rule of the architecture document: column after column in the
 // same direction, same rank and other group or other rank, at the rule's phase; nothing to the
 // bank of a row command or the rank of a rank command; not the entry on the bus), against
-// rank_block, and classified by class (urgent, aged, other) and command type (direction,
-// rank and bank group relative to the last column command). avail reports, per class and
-// type, whether some entry qualifies; the caller chooses the class and types (best_cls,
-// best_type) and this block picks the oldest such entry and returns its fields.
+// rank_block, against the queue's entry state now (still offered, not blocked, and for a WR
+// no fill needed: a partial read hit can set q_fill after the first stage sampled it, and the
+// WR must then wait for the fill RD), and classified by class (urgent, aged, other) and
+// command type (direction, rank and bank group relative to the last column command). avail
+// reports, per class and type, whether some entry qualifies; the caller chooses the class and
+// types (best_cls, best_type) and this block picks the oldest such entry and returns its
+// fields.
 // In-order mode: h1 only, or h2 while h1's column command is on the bus.
 module fl_sched_colq #(
     parameter integer N      = 32,
@@ -30,6 +33,9 @@ module fl_sched_colq #(
     input  wire [            N-1:0] c_h2,
     input  wire [            N-1:0] c_miss,
     // ---------------------------------------------------------------- queue entries
+    input  wire [            N-1:0] q_valid,
+    input  wire [            N-1:0] q_block,   // write queue only
+    input  wire [            N-1:0] q_fill,    // write queue only
     input  wire [     N*BANK_W-1:0] q_bank,
     input  wire [      N*COL_W-1:0] q_col,
     input  wire [         N*TW-1:0] q_tag,
@@ -101,7 +107,7 @@ module fl_sched_colq #(
             wire order_ok = !mode_inorder || c_h1[i] || (c_h2[i] && h1_on_bus);
 
             assign r2[i] = c_rdy[i] && go && ob_col && ob_row && !excl && !rank_block[rank] &&
-                order_ok;
+                order_ok && q_valid[i] && !q_block[i] && (c_rd[i] || !q_fill[i]);
             assign ph2[i*PH_W+:PH_W] = (ph1 > ph_b2b) ? ph1 : ph_b2b;
             assign cls_u[i] = c_urg[i];
             assign cls_a[i] = c_aged[i] && !c_urg[i];

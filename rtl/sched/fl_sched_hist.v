@@ -40,7 +40,7 @@ module fl_sched_hist #(
 
     `include "fl_sched_tables.vh"
 
-    localparam integer CNT_W = 17;            // a window may overshoot the period by one
+    localparam integer CNT_W = 17;  // a window may overshoot the period by one
     localparam integer PROD_W = CNT_W + 8;
     localparam integer NTAB = 3;
     localparam integer NSTATE = 4;
@@ -136,8 +136,7 @@ module fl_sched_hist #(
             for (ts = 0; ts < NTAB * NSTATE; ts = ts + 1) begin
                 for (u = 0; u < 8; u = u + 1) begin
                     for (t = 0; t < 8; t = t + 1) begin
-                        pref_matrix[ts*64+u*8+t] =
-                            ranks[(ts*8+u)*3+:3] < ranks[(ts*8+t)*3+:3];
+                        pref_matrix[ts*64+u*8+t] = ranks[(ts*8+u)*3+:3] < ranks[(ts*8+t)*3+:3];
                     end
                 end
             end
@@ -151,7 +150,9 @@ module fl_sched_hist #(
         ((table_reg == `FL_TABLE_WRITE) ? 2'd2 : 2'd1);
 
     always @* begin
-        case ({tab, hist_reg})
+        case ({
+            tab, hist_reg
+        })
             4'b0000: better = PREF[0*64+:64];
             4'b0001: better = PREF[1*64+:64];
             4'b0010: better = PREF[2*64+:64];

@@ -2,7 +2,7 @@
 
 // fl_sched_maint: first scheduler stage for maintenance: refresh, ZQ calibration, power-state
 // commands and initialization commands.
-// Per rank, a refresh starts when ref_req is high and the rank has no queued row hit, at once
+// Per rank, a refresh starts when ref_req is high and no entry of the rank is queued, at once
 // with ref_force; ZQ calibration with zq_req; a power-down or self-refresh entry with its
 // request. While one of them is under way the rank is held: no new ACT, PRE or column command
 // of the queues (rank_hold, registered), then PREA once every bank of the rank allows a PRE,
@@ -23,7 +23,7 @@ module fl_sched_maint #(
     input  wire                          init_done,
     input  wire                          upd_block,
     input  wire [         NUM_RANKS-1:0] rank_block,
-    input  wire [         NUM_RANKS-1:0] rank_hit,        // some queued entry hits, per rank
+    input  wire [         NUM_RANKS-1:0] rank_pend,       // some entry of the rank is queued
     // ---------------------------------------------------------------- refresh engine
     input  wire [         NUM_RANKS-1:0] ref_req,
     input  wire [         NUM_RANKS-1:0] ref_force,
@@ -88,10 +88,12 @@ module fl_sched_maint #(
             wire bus_ref = bus_row_valid && (bus_row_type == `FL_ROW_REF) &&
                 (bus_row_rank == r);
             wire pwr_go = init_done && pwr_entry && (pwr_req_rank == r);
-            // A refresh that waits for an idle slot starts when no queued entry of the rank
-            // hits an open row; once started it holds the rank until the REF is on the bus.
+            // A refresh that waits for an idle slot starts when no entry of the rank is queued
+            // (after a REF every bank is closed, so "no queued row hit" would let all
+            // postponed refreshes follow back to back while the queued reads wait); once
+            // started it holds the rank until the REF is on the bus.
             wire ref_go = init_done && ref_req[r] && !rank_block[r] &&
-                (ref_force[r] || ref_busy_reg[r] || !rank_hit[r]);
+                (ref_force[r] || ref_busy_reg[r] || !rank_pend[r]);
             wire zq_go = init_done && zq_req[r] && !rank_block[r];
             wire close = (ref_go || zq_go || pwr_go) && any_open && all_pre;
             wire do_ref = ref_go && !any_open && rank_ref_ok[r];

@@ -61,6 +61,7 @@ module fl_sched_queue #(
     // ---------------------------------------------------------------- control
     input  wire                               go,              // init done, no PHY update
     input  wire [                        1:0] rank_stop,       // per rank: no new commands
+    input  wire [                        1:0] rank_live,       // per rank: some bank flag set
     input  wire                               serve,           // this queue is served
     input  wire                               mode_inorder,
     input  wire                               age_tick,
@@ -83,11 +84,11 @@ module fl_sched_queue #(
     // ---------------------------------------------------------------- to the summaries
     output wire [                      N-1:0] e_vhit,          // valid row hit
     output wire [                      N-1:0] e_ehit,          // eligible row hit
-    output wire [                      N-1:0] e_amiss,         // aged, eligible, miss
-    output wire [                      N-1:0] e_ahit,          // aged, eligible, hit
+    output wire [                      N-1:0] e_prio_miss,     // aged or urgent, eligible, miss
+    output wire [                      N-1:0] e_prio_hit,      // aged or urgent, eligible, hit
     output wire                               any_avail,
     output wire                               head_aged,
-    output wire [              NUM_RANKS-1:0] rank_hit
+    output wire [              NUM_RANKS-1:0] rank_pend        // some entry of the rank queued
 );
 
     localparam integer IDX_W = $clog2(N);
@@ -208,14 +209,14 @@ module fl_sched_queue #(
             assign key[i*KEY_W+:KEY_W] = {urg_n[i], aged_n[i], act_base[i]};
 
             assign col_next[i] = col_base[i] &&
-                ((elig_n[i] && (aged[i] || !bs_col_hold[bank])) ||
+                ((elig_n[i] && (aged[i] || urg_n[i] || !bs_col_hold[bank])) ||
                  (elig_io[i] && (head1[i] || head2[i])));
 
             // Summaries for the next cycle.
             assign e_vhit[i] = q_valid[i] && q_hit[i] && !on_bus[i];
             assign e_ehit[i] = elig_n[i] && q_hit[i];
-            assign e_amiss[i] = elig_n[i] && aged[i] && !q_hit[i];
-            assign e_ahit[i] = elig_n[i] && aged[i] && q_hit[i];
+            assign e_prio_miss[i] = elig_n[i] && (aged[i] || urg_n[i]) && !q_hit[i];
+            assign e_prio_hit[i] = elig_n[i] && (aged[i] || urg_n[i]) && q_hit[i];
         end
     endgenerate
 
@@ -236,7 +237,14 @@ module fl_sched_queue #(
         .oldest(head2)
     );
 
-    assign any_avail = |avail;
+    // For the served-queue choice only entries whose rank can take a command count.
+    wire [N-1:0] live;
+    generate
+        for (i = 0; i < N; i = i + 1) begin : g_live
+            assign live[i] = rank_live[on_rank1[i]];
+        end
+    endgenerate
+    assign any_avail = |(avail & live);
     assign head_aged = |(head1 & aged);
 
     // ------------------------------------------------------------------ row pick per rank
@@ -310,11 +318,11 @@ module fl_sched_queue #(
         end
     endgenerate
 
-    // ------------------------------------------------------------------ rank hit flags
+    // ------------------------------------------------------------------ rank work flags
     generate
-        for (r = 0; r < NUM_RANKS; r = r + 1) begin : g_rank_hit
+        for (r = 0; r < NUM_RANKS; r = r + 1) begin : g_rank_pend
             wire [N-1:0] in_rank = (r == 0) ? ~on_rank1 : on_rank1;
-            assign rank_hit[r] = |(q_valid & q_hit & in_rank);
+            assign rank_pend[r] = |(q_valid & in_rank);
         end
     endgenerate
 

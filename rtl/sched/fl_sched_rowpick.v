@@ -86,7 +86,7 @@ module fl_sched_rowpick #(
     localparam integer ADDR_W = `FL_DFI_ADDR_W;
     localparam integer RIW = $clog2(RQ);
     localparam integer WIW = $clog2(WQ);
-    localparam integer NE = 2 * NUM_RANKS;    // queue candidates: read ranks, then write ranks
+    localparam integer NE = 2 * NUM_RANKS;  // queue candidates: read ranks, then write ranks
     localparam integer SCORE_W = 5;
 
     initial begin
@@ -309,8 +309,10 @@ module fl_sched_rowpick #(
     reg [BANK_W-1:0] c_bank;
     reg [ADDR_W-1:0] c_addr;
     reg [PH_W-1:0] c_ph;
-    integer m;
-    always @* begin
+    // The loop variable is assigned on every path (the loop sits in one branch).
+    always @* begin : p_choice
+        integer m;
+        m          = 0;
         c_valid    = 1'b0;
         c_nop      = 1'b0;
         c_rank_cmd = 1'b0;

@@ -1,0 +1,119 @@
+Bank machines and timing checker (fl_bank)
+==========================================
+
+Overview
+--------
+
+``fl_bank`` watches the command bus and keeps, for every bank, bank group and rank, the earliest
+DRAM clock at which each later command kind may issue under the programmed timing set and the
+DRAM state rules of ``doc/architecture.rst`` ("DRAM timing rules"). It registers readiness flags
+that the scheduler uses for an issue two cycles later, and the open flag and open row of every
+bank. It issues nothing and has no back-pressure.
+
+Files: ``rtl/bank/fl_bank.v`` (timing-set distances, command candidates, rank and bank flags),
+``fl_bank_machine.v`` (one bank: open state, row, four counters), ``fl_bank_rank.v`` (one rank:
+bank-group and rank counters, four-activate window, power-down and self-refresh state),
+``fl_bank_timer.v`` (one counter).
+
+Interfaces
+----------
+
+================ ===================================================================================
+Group            Signals
+================ ===================================================================================
+Timing set       cfg_timing (``FL_TM_W``): every field but tREFI, tXPR and the DFI latencies
+Command bus      cmd_col_valid, cmd_col_write, cmd_col_ap, cmd_col_bank, cmd_col_phase;
+                 cmd_row_valid, cmd_row_type, cmd_row_bank, cmd_row_addr (row bits, ACT),
+                 cmd_row_phase (registered in ``fl_sched``)
+Bank state       bank_open (NBANK), bank_row (NBANK*ROW_W)
+Readiness        bank_rd_ok, bank_wr_ok, bank_act_ok, bank_pre_ok (NBANK) with the earliest phase
+                 bank_rd_ph, bank_wr_ph, bank_act_ph, bank_pre_ph (NBANK*2); rank_ref_ok,
+                 rank_mrs_ok, rank_zq_ok (ZQCS and ZQCL), rank_sr_ok (SRE or SRX), rank_pd_ok
+                 (PDE or PDX), NUM_RANKS each
+================ ===================================================================================
+
+Bank slot ``{rank, bg, ba}`` of an absent rank (one-rank build) reads closed and never ready.
+
+Latency and timing model
+------------------------
+
+Time is counted in DRAM clocks: cycle t, phase p is clock 4t + p. Each counter holds, at the end
+of cycle t, the distance from clock 4t to the earliest clock at which its command kind may
+issue (0: no constraint left). Per cycle it drops by four (saturating at 0) and is raised to the
+largest candidate loaded in that cycle: a command at phase p that must be followed by the kind
+no sooner than d clocks later loads p + d. The distances (single fields and sums such as
+CWL + BL/2 + tWR) are registered once from the timing set; the set changes only before
+initialization or with every rank in self-refresh, when no counter is running.
+
+The readiness flags registered at the end of cycle t count every command up to cycle t and
+apply to an issue in cycle t + 2 (clock 4t + 8 + q): a flag is set when the command is legal
+from some phase q of that cycle, and the phase output gives the earliest such q. The code of a
+counter is formed from its value before the update and from the candidates' own codes (the
+maximum commutes with the code), so no compare chain sits in front of the flag registers. The
+command of cycle t + 1 is not in the flags; the scheduler checks it (``doc/units/sched.rst``,
+"Two-cycle rule").
+
+State and rules
+---------------
+
+Per bank: open flag and row. ACT opens; PRE, a PREA of the rank and a column command with
+auto-precharge close (closed from the column command on). Per rank: a self-refresh flag
+(SRE .. SRX) and a power-down flag (PDE .. PDX).
+
+================================= ==========================================================
+Counter (scope)                   Loaded by (distance)
+================================= ==========================================================
+column (bank)                     ACT (tRCD)
+PRE (bank)                        ACT (tRAS), RD (tRTP), WR (CWL + BL/2 + tWR)
+ACT (bank)                        ACT (tRC), PRE and PREA (tRP)
+PRE + tRP (bank)                  the three PRE bounds above, each plus tRP
+RD (group)                        RD (tCCD_L), WR (CWL + BL/2 + tWTR_L)
+WR (group)                        WR (tCCD_L)
+ACT (group)                       ACT (tRRD_L)
+RD (rank)                         RD (tCCD_S), WR (CWL + BL/2 + tWTR_S), other rank's RD
+                                  (BL/2 + tRTRS) and WR (max(tCCD_S, CWL + BL/2 + tRTRS -
+                                  CL)), SRX (tXSDLL)
+WR (rank)                         WR (tCCD_S), RD of any rank (tRTW), other rank's WR
+                                  (BL/2 + tRTRS)
+ACT (rank)                        ACT (tRRD_S); four-activate window: the window ends of the
+                                  last four ACTs (clock + tFAW) in a shift register
+any command (rank)                REF (tRFC), ZQCS (tZQCS), ZQCL (tZQCL), SRX (tXS),
+                                  PDX (tXP)
+any but MRS / MRS (rank)          MRS (tMOD) / MRS (tMRD)
+exit (rank)                       SRE (tCKESR), PDE (tCKE)
+all precharged (rank)             ACT (tRC), PRE and PREA (tRP), and the PRE + tRP bound of
+                                  every bank of the rank
+================================= ==========================================================
+
+Flags: RD/WR need the bank open and their bank, group and rank counters; ACT needs the bank
+closed and the bank, group, rank and window counters; PRE the bank counter; all of them the
+"any command" and tMOD counters and the rank outside power-down and self-refresh. REF, ZQCS/ZQCL,
+SRE and PDE need every bank of the rank closed, the "all precharged" counter and the rank
+counters; MRS the same with tMRD in place of tMOD. In self-refresh rank_sr_ok means SRX, in
+power-down rank_pd_ok means PDX (after tCKESR / tCKE); nothing else is ready for the rank.
+
+Deliberate margins (the flag is later than the table's minimum, never earlier):
+
+- Rank commands are flagged only when legal from phase 0 of the issue cycle.
+- The earliest ACT after RDA/WRA is max(RD + tRTP, WR + CWL + BL/2 + tWR, ACT + tRAS) + tRP;
+  the table's internal precharge is RD + tRTP or WR + CWL + BL/2 + tWR, which the scheduler
+  allows only where it is a legal PRE, so the bound is never below the table's.
+- An ACT also delays REF, MRS, ZQ, SRE and PDE by tRC (always at least tRAS + tRP).
+
+Hazards
+-------
+
+- The flags lag the bus by one cycle (see above); the back-to-back cases are the scheduler's.
+- Counters are 16 bits: every single field up to 65532 nCK is exact, sums above it saturate
+  there (a longer sum would be cut short; no shipped or sensible timing set comes near).
+- Datapath: the distance registers have no reset and are loaded every cycle from the timing
+  set; a timing-set change while commands are in flight is not supported (the register file
+  applies a new set only in self-refresh).
+
+Not implemented
+---------------
+
+- Per-bank refresh (next release).
+- Power-down entry and exit rules beyond the table (tRDPDEN, tWRPDEN, tCKE high time after PDX):
+  PDE needs every bank closed, which already puts it after tRTP / tWR of the last column command,
+  and PDE after PDX waits tXP.

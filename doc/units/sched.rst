@@ -1,0 +1,171 @@
+Command scheduler (fl_sched)
+============================
+
+Overview
+--------
+
+``fl_sched`` picks, every cycle, at most one column command (RD or WR of a read- or write-queue
+entry, or the fill RD of a write-queue entry) and one row-slot command (ACT, PRE, PREA, REF,
+MRS, ZQCS, ZQCL, SRE, SRX, PDE, PDX) on different DFI phases, and drives them as the registered
+command bus that ``fl_bank``, the queues, ``fl_refresh``, ``fl_power`` and ``fl_dfi`` observe.
+Timing comes from ``fl_bank``'s readiness flags plus the back-to-back checks below; policy is
+row-hit-first with aging and urgent reads, watermark write drain, and the adaptive history
+arbiter of "Adaptive History-Based Memory Schedulers for Modern Processors".
+
+Files (``rtl/sched/``): ``fl_sched.v`` (top, served queue, back-to-back codes, command bus
+registers), ``fl_sched_queue.v`` (stage 1 per queue), ``fl_sched_bsum.v`` (per-bank summaries),
+``fl_sched_maint.v`` (stage 1 for refresh, ZQ, power and init), ``fl_sched_colpick.v`` and
+``fl_sched_colq.v`` (stage 2, column), ``fl_sched_rowpick.v`` and ``fl_sched_rcmd.v`` (stage 2,
+row), ``fl_sched_hist.v`` (history and mix monitor), ``fl_sched_oldest.v`` (age-matrix pick),
+``fl_sched_cnt3.v`` (saturating count), ``fl_sched_tables.vh`` (generated constant tables,
+``gen/fl_sched_tables.py``).
+
+Interfaces
+----------
+
+================ ===================================================================================
+Group            Signals
+================ ===================================================================================
+Configuration    cfg_sched_mode (0 in-order, 1 row-hit-first, 2 adaptive), cfg_wr_hi_wm,
+                 cfg_wr_lo_wm, cfg_sched_age_limit, cfg_ap_en, cfg_hist_period,
+                 cfg_hist_hi_ratio, cfg_hist_lo_ratio, cfg_timing (tCCD_S, tCCD_L, tRTRS)
+Read queue       rq_valid, rq_bank, rq_row, rq_col, rq_tag (ROB entry), rq_hit, rq_urgent,
+                 rq_older (age matrix)
+Write queue      wq_valid, wq_bank, wq_row, wq_col, wq_hit, wq_block, wq_fill, wq_older, wrq_count
+Arbiter          a_rd_valid, a_wr_valid (read/write mix of the history monitor)
+fl_bank          bank_open, bank_{rd,wr,act,pre}_ok and _ph, rank_{ref,mrs,zq,sr,pd}_ok
+Refresh          ref_req, ref_force, zq_req (per rank)
+Power            pwr_req_valid/type/rank, pwr_req_ready; rank_block (per rank)
+Init             init_cmd_valid/type/bank/addr, init_cmd_ready; init_done; upd_block
+Issue            rd_issue_valid/idx; wr_issue_valid/idx/fill (in the cycle the command is on the
+                 bus)
+Command bus      cmd_col_valid/write/ap/bank/col/phase/tag, cmd_row_valid/type/bank/addr/phase
+Status, events   sched_table, sched_idle, ev_row_hit, ev_row_miss
+================ ===================================================================================
+
+The column tag is the ROB entry for a read, ``{1, line}`` for a fill read and the write-buffer
+line (the write-queue index) for a write. pwr_req and init_cmd are valid/ready: ready is high in
+the cycle the command is on the bus, or, for a type that is no rank command (NOP), in the cycle
+it is dropped. Everything else is a level or a pulse without back-pressure.
+
+Pipeline and latency
+--------------------
+
+============ ==================================================================================
+Cycle        Work
+============ ==================================================================================
+t - 1        ``fl_sched_bsum``: per-bank summaries of both queues (row-hit count, PRE allowed,
+             column hold), registered
+t            stage 1: per entry, column readiness (bank flag, row hit, two-cycle rule against
+             the bus of cycle t, class, earliest phase, auto-precharge); per rank and queue the
+             best row candidate; refresh, ZQ, power and init candidates. Registered
+t + 1        stage 2: column pick (class, history type, oldest, queue), row pick (fresh
+             ``fl_bank`` flags, one-cycle rule against the bus of t + 1, the column picked in the
+             same cycle). Registered as the command bus
+t + 2        command on the bus (DFI pins in t + 3)
+============ ==================================================================================
+
+A queue entry visible in cycle t is on the bus in t + 2 at the earliest. On the idle row-hit
+read path of the architecture document this is one cycle more than its table (entry visible
+in 5, bus in 7, DFI in 8): the read takes 12 of the 14 allowed cycles plus the read latency.
+
+Two-cycle rule
+--------------
+
+Stage 1 in cycle t reads ``fl_bank``'s flags registered at the end of t - 1, which count every
+command up to t - 1 and apply to an issue in t + 1. The command it prepares issues in t + 2;
+counters only fall, so the column flags hold for every phase of t + 2 (their phase outputs are
+not needed). Not in those flags are the commands of cycles t and t + 1:
+
+- Bus of cycle t (two cycles, 8 clocks before the issue), checked in stage 1: a column after a
+  column only in the same direction, at phase >= previous phase + d - 8 with d = tCCD_L (same
+  rank and group), tCCD_S (same rank, other group) or BL/2 + tRTRS (other rank); not to the
+  bank of a column command with auto-precharge; not to the bank of a row command, not to the
+  rank of a rank command.
+- Bus of cycle t + 1 (4 clocks before), checked in stage 2: a column after a column only in
+  the same direction, same rank and other group at phase >= previous + tCCD_S - 4, or other
+  rank at phase >= previous + BL/2 + tRTRS - 4; not to the bank of a row command, not to the
+  rank of a rank command; not the entry on the bus.
+
+The offsets are registered once from the timing set (codes 0..8, 8 = never). A different
+direction waits for the flags (tRTW and the write-to-read distances exceed two cycles).
+
+Row commands use, in stage 2 (cycle t + 1), the flags registered at the end of t, which are
+exact for the issue in t + 2, and are checked against the bus of t + 1: a row command after a
+row command only to the other rank, after a column command only to another bank, a rank
+command only with no command to its rank on the bus. Against the column command picked in the
+same cycle: another bank (another rank for a rank command) and another phase; on a phase
+collision the row command moves one phase later, and waits if that leaves the cycle. A rank
+command is therefore alone on its rank in its own cycle and the next.
+
+Policy
+------
+
+- Served queue (registered): the write queue drains from wrq_count >= cfg_wr_hi_wm until
+  wrq_count <= cfg_wr_lo_wm, or when no read is available; otherwise reads. Adaptive mode
+  serves both queues while the write queue is above the low watermark. Urgent and aged entries
+  are eligible whatever queue is served. For this choice an entry counts as available only if
+  some bank of its rank allows a command (not inside tRFC, tZQCS/tZQCL, tMOD, tXS or tXP, not in
+  power-down or self-refresh): a drain whose writes all wait on a refreshing rank yields to the
+  reads of the other rank.
+- Column pick: class urgent, then aged, then the others; in adaptive mode the most preferred
+  command type of the active table and history state (type = direction, other rank, other bank
+  group, relative to the last column command); then the oldest entry (age matrix); then the
+  write queue only when the read queue offers nothing or writes are served.
+- Row candidates: per rank and queue, ACT to a closed bank or PRE of a bank open on another row,
+  by class {urgent, aged, ACT before PRE}, then age. Row pick order: init command, power
+  command, maintenance (PREA, REF, ZQCS), then the queue candidates by class, served queue, and
+  the rank other than that of the last queue row command.
+- A PRE of an open row is allowed when no eligible entry hits the row, or when a priority entry
+  (aged or urgent) misses it and no priority entry hits it; then the other entries' column
+  commands to that bank wait one round so that the PRE can go.
+- Auto-precharge (cfg_ap_en): when no other queued entry hits the bank (fill reads never), and a
+  PRE of the bank is already legal one cycle before the issue, so that the internal precharge
+  at RD + tRTP or WR + CWL + BL/2 + tWR is a legal PRE (not before ACT + tRAS).
+- Age limit: a 5-bit wait counter per entry advances every cfg_sched_age_limit cycles; the
+  entry is aged after 17 steps (limit 0: every entry is aged).
+- In-order mode: only the oldest available entry of the served queue (and the next one while
+  the oldest's column command is on the bus) offers a column command, only the oldest a row
+  command; no urgent or aged classes.
+- History (``fl_sched_hist``): the last two column directions and the last rank and bank group,
+  updated at each pick. The mix monitor counts granted reads and writes; after
+  cfg_hist_period of them, 16 R > hi_ratio W selects the read-heavy table, 16 R < lo_ratio W the
+  write-heavy one, else balanced, three cycles after the window closes. The tables are
+  constants from ``rtl/sched/gen/fl_sched_tables.py`` (latency from the reset timing set plus
+  the deviation from the table's read share).
+
+Maintenance
+-----------
+
+Per rank: a refresh starts when ref_req is high and no entry of the rank is queued, at once
+with ref_force (after a REF every bank is closed, so a "no queued row hit" rule would let all
+postponed refreshes follow back to back while the queued reads wait); ZQ calibration starts
+with zq_req; a power-down or self-refresh entry with its request. From then on the rank is
+held (no new queue commands, one cycle after the decision), PREA is issued once every bank of
+the rank allows a PRE, then REF (before ZQCS) or the power command. SRX and PDX issue when
+``fl_bank`` allows the exit. Init commands (MRS, ZQCL, PREA, REF) are taken only before
+init_done; nothing else is issued before it. upd_block stops every new command.
+
+Hazards
+-------
+
+- An entry whose column command is on the bus is excluded in both stages (it leaves its queue
+  at the end of that cycle); a fill RD leaves the entry in the write queue.
+- The second stage re-checks the picked entry's queue state of the pick cycle (still offered,
+  not blocked, and for a WR no q_fill): a partial read hit can set q_fill after the first stage
+  sampled the entry, and the WR must then wait for its fill RD. A q_fill that rises in the
+  issue cycle itself cannot be seen by the pick; for that case the write buffer answers the
+  read check with no forward (``doc/units/wbuf.rst``, "Read check").
+- rank_hold is registered: a queue ACT or PRE prepared before the hold may still issue; the
+  maintenance logic then precharges again.
+- The per-bank summaries are one cycle old; they steer policy only, never timing or state.
+
+Not implemented, limits
+-----------------------
+
+- Column commands of different directions two cycles apart wait one more cycle for the flags
+  even where the timing would allow them.
+- Auto-precharge is refused while tRAS is still running one cycle before the issue (the
+  internal precharge of the timing table is not delayed to tRAS).
+- Urgent and aged entries share the PRE override: an aged hit delays an urgent miss's PRE.
+- Per-bank refresh and frequency-change commands (next release).
