@@ -4,7 +4,8 @@
 // crosses back through a third FIFO once every piece of the burst was taken and its last W
 // beat consumed. At most WR_OUT bursts are outstanding at the AXI interface (port-domain
 // count from the AW handshake to its B handshake): s_axi_awready is low at the limit, and
-// while stop (synchronized port_stop) is high; W keeps flowing. No AW word is popped while
+// while stop (synchronized port_stop) is high; W keeps flowing for accepted AWs only (beats
+// owed by them, port-domain count). No AW word is popped while
 // cfg_ctrl_en is low. The core domain counts the bursts open from the AW pop to the B push
 // (idle).
 // Latency (core cycles): one W beat per cycle; a line is offered the cycle after its last
@@ -123,6 +124,8 @@ module fl_axi_port_wr #(
 
     // ------------------------------------------------------------------ W crossing
     wire [W_W-1:0] w_s_data;
+    wire           w_s_valid;
+    wire           w_s_ready;
     // Source-side empty is not needed: idle is judged from the core side.
     wire           w_s_empty_unused;
     wire           w_m_valid;
@@ -139,8 +142,8 @@ module fl_axi_port_wr #(
     ) u_w_fifo (
         .s_clk      (s_axi_aclk),
         .s_rst      (s_axi_rst),
-        .s_valid    (s_axi_wvalid),
-        .s_ready    (s_axi_wready),
+        .s_valid    (w_s_valid),
+        .s_ready    (w_s_ready),
         .s_data     (w_s_data),
         .s_empty    (w_s_empty_unused),
         .m_clk      (clk),
@@ -149,6 +152,45 @@ module fl_axi_port_wr #(
         .m_ready    (w_m_ready),
         .m_data     (w_m_data)
     );
+
+    // ------------------------------------------------------------------ W while stopped
+    // W beats owed by accepted AW bursts (port domain, signed: W may lead AW, then it is
+    // negative). While the port is stopped only owed beats are taken: a W beat without its AW
+    // would sit in the FIFO after the quiesce was accepted. Beats that led their AW before the
+    // stop keep the port busy (wr_idle), so the quiesce is denied at its timeout.
+    localparam integer OWED_W = $clog2(WR_OUT * 256 + W_FIFO_DEPTH + 1) + 2;
+    localparam [OWED_W-1:0] OWED_ONE = {{(OWED_W - 1) {1'b0}}, 1'b1};
+
+    reg  [OWED_W-1:0] s_owed_reg;
+    reg  [OWED_W-1:0] s_owed_next;
+    reg               s_owed_pos_reg;
+    wire              s_w_take = s_axi_wvalid && s_axi_wready;
+    wire              s_aw_beats_take = s_axi_awvalid && s_axi_awready;
+    wire [OWED_W-1:0] s_aw_beats = {{(OWED_W - 8) {1'b0}}, s_axi_awlen} + OWED_ONE;
+    wire              w_allow = !stop || s_owed_pos_reg;
+
+    assign w_s_valid    = s_axi_wvalid && w_allow;
+    assign s_axi_wready = w_s_ready && w_allow;
+
+    always @* begin
+        s_owed_next = s_owed_reg;
+        if (s_aw_beats_take) begin
+            s_owed_next = s_owed_next + s_aw_beats;
+        end
+        if (s_w_take) begin
+            s_owed_next = s_owed_next - OWED_ONE;
+        end
+    end
+
+    always @(posedge s_axi_aclk) begin
+        if (s_axi_rst) begin
+            s_owed_reg     <= {OWED_W{1'b0}};
+            s_owed_pos_reg <= 1'b0;
+        end else begin
+            s_owed_reg     <= s_owed_next;
+            s_owed_pos_reg <= !s_owed_next[OWED_W-1] && (s_owed_next != {OWED_W{1'b0}});
+        end
+    end
 
     // ------------------------------------------------------------------ interface limit
     // Bursts outstanding at the AXI interface (port domain): an accepted AW adds one, a B
