@@ -45,7 +45,9 @@ Rank low-power states
 Per rank an idle counter counts cycles with no queued work for the rank. ACTIVE to power-down
 (PDE) after PWR0.pd_idle cycles when CTRL.pd_en; to self-refresh (SRE) after PWR1.sr_idle
 cycles when CTRL.sr_en, on CTRL.sw_sr_req, or for the controller quiesce. Power-down is left
-(PDX) for queued work, a due refresh or ZQ calibration, or on the way to self-refresh.
+(PDX) for queued work, a due refresh or ZQ calibration, or on the way to self-refresh. A due
+refresh or ZQ calibration delays an entry but does not restart the idle count (with the reset
+values sr_idle is far above tREFI, and self-refresh would otherwise never be reached).
 Self-refresh is left (SRX) for queued work or when its request drops. The scheduler closes open
 banks (PREA) before PDE and SRE and issues the commands; fl_bank enforces tCKE, tXP, tCKESR,
 tXS and tXSDLL; the refresh engine stops in self-refresh and restarts its interval at SRX.

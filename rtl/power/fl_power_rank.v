@@ -20,6 +20,7 @@ module fl_power_rank (
     input  wire [23:0]                cfg_sr_idle,
     input  wire                       sr_force,      // software or quiesce: enter and stay
     input  wire                       pending,       // work queued for this rank
+    input  wire                       maint_due,     // refresh or ZQ calibration due
     // command request to the scheduler (through fl_power's request mux)
     output reg                        req_valid,
     output reg  [`FL_ROW_TYPE_W-1:0]  req_type,
@@ -49,7 +50,9 @@ module fl_power_rank (
     wire pd_due = cfg_pd_en && (idle_reg >= {8'd0, cfg_pd_idle});
     wire sr_due = sr_force || (cfg_sr_en && idle_reg >= cfg_sr_idle);
 
-    // Idle counter: cycles without queued work for the rank, saturating.
+    // Idle counter: cycles without queued work for the rank, saturating. A due refresh or ZQ
+    // calibration is no work: it leaves power-down and delays an entry, but does not restart
+    // the count, or self-refresh would never be reached with sr_idle above tREFI.
     always @(posedge clk) begin
         if (rst || pending || !enable) begin
             idle_reg <= 24'd0;
@@ -62,9 +65,9 @@ module fl_power_rank (
         state_next = state_reg;
         case (state_reg)
             R_ACTIVE: begin
-                if (enable && !pending && sr_due) begin
+                if (enable && !pending && !maint_due && sr_due) begin
                     state_next = R_SR_ENTER;
-                end else if (enable && !pending && pd_due) begin
+                end else if (enable && !pending && !maint_due && pd_due) begin
                     state_next = R_PD_ENTER;
                 end
             end
@@ -74,8 +77,8 @@ module fl_power_rank (
                 end
             end
             R_PD: begin
-                // Leave power-down for work, or on the way to self-refresh.
-                if (pending || sr_due) begin
+                // Leave power-down for work, a due refresh or ZQ, or on the way to self-refresh.
+                if (pending || maint_due || sr_due) begin
                     state_next = R_PD_EXIT;
                 end
             end
