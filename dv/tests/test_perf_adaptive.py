@@ -5,17 +5,18 @@ utilization than the controller's own in-order mode, on the same seeds).
 One simulation, phases on the same traffic: SCHED.mode = 0 (in-order), then mode 1
 (row-hit-first, printed for comparison only), then mode 2 (adaptive), each after the phase
 before has drained and an idle gap; every other register at its reset value (watermarks, age
-limit, HIST). The traffic is drawn once from the test's
-seed and replayed identically in each phase: per port a list of 64-byte line-aligned bursts
-(full strobes), two reads per write in shuffled groups of three, uniformly random lines of a
-256 MiB footprint (every rank, bank group and bank, mostly row misses), 16 IDs per port,
-at most OUTSTANDING bursts open per port, no backpressure; all six ports.
+limit, HIST). The traffic is drawn once from the test's seed and replayed identically in each
+phase: per port a list of 64-byte line-aligned bursts (full strobes), two reads per write in
+shuffled groups of three, uniformly random lines of a 256 MiB footprint (every rank, bank group
+and bank, mostly row misses), 16 IDs per port, at most OUTSTANDING bursts open per port, no
+backpressure; all six ports.
 
 Data-bus utilization = (read + write data cycles) / cycles over WINDOW core cycles starting
 WARMUP cycles into each phase: counted on the PHY model (phases with dfi_rddata_valid and with
 dfi_wrdata_en, four per cycle), and cross-checked against the register file's counters
-(PERF_CTRL snapshot, (RD_LINES + WR_LINES) / CYCLES). Fails when
-adaptive < 1.08 x in-order (relative gain), or the two counts disagree."""
+(PERF_CTRL snapshot, (RD_LINES + WR_LINES) / CYCLES). Fails when adaptive < 1.08 x in-order
+(relative gain; the difference in points is printed too), when a phase's traffic list runs out
+before its window ends, or when the two counts disagree by more than PERF_TOL."""
 
 import random
 
@@ -106,10 +107,12 @@ class FlPerfAdaptiveTest(FlBaseTest):
         tasks = [cocotb.start_soon(self.port_task(p, lists[p], stop))
                  for p in range(self.cfg.NUM_PORTS)]
         await self.idle(WARMUP)
+        n0 = len(self.cmds)
         s0 = self.counts()
         p0 = await self.perf_snapshot()
         await ClockCycles(self.dut.core_clk, WINDOW - (self.now_cycles() - s0[2]))
         s1 = self.counts()
+        win = self.cmds[n0:]
         p1 = await self.perf_snapshot()
         stop[0] = True
         for t in tasks:
@@ -125,27 +128,26 @@ class FlPerfAdaptiveTest(FlBaseTest):
         pc, pr, pw = (p1[0] - p0[0]) & 0xFFFFFFFF, (p1[1] - p0[1]) & 0xFFFFFFFF, \
             (p1[2] - p0[2]) & 0xFFFFFFFF
         putil = (pr + pw) / pc if pc else 0.0
+        mix = {}
+        for c in win:
+            mix[c] = mix.get(c, 0) + 1
         return {"util": util, "rd_lines": rd / 4.0, "wr_lines": wr / 4.0, "cycles": cyc,
-                "perf_util": putil, "perf": (pc, pr, pw)}
+                "perf_util": putil, "perf": (pc, pr, pw), "mix": dict(sorted(mix.items()))}
 
     async def body(self):
         lists = self.traffic()
-        cmds = []
-        self.dev.listeners.append(lambda e: cmds.append(e["cmd"]))
+        self.cmds = []
+        self.dev.listeners.append(lambda e: self.cmds.append(e["cmd"]))
         res = {}
         for name, mode in (("in-order", rm.SCHED_INORDER), ("row-hit-first", rm.SCHED_FRFCFS),
                            ("adaptive", rm.SCHED_ADAPTIVE)):
-            n0 = len(cmds)
             res[name] = await self.phase(mode, lists)
-            mix = {}
-            for c in cmds[n0:]:
-                mix[c] = mix.get(c, 0) + 1
             r = res[name]
             self.logger.info("%s: data-bus utilization %.4f (PHY model: %.0f read + %.0f write "
                              "lines in %d cycles); perf counters %.4f (CYCLES %d, RD_LINES %d, "
-                             "WR_LINES %d); commands of the phase %s", name, r["util"],
+                             "WR_LINES %d); DRAM commands in the window %s", name, r["util"],
                              r["rd_lines"], r["wr_lines"], r["cycles"], r["perf_util"],
-                             *r["perf"], dict(sorted(mix.items())))
+                             *r["perf"], r["mix"])
         a, b = res["in-order"]["util"], res["adaptive"]["util"]
         gain = b / a if a else float("inf")
         self.logger.info("adaptive / in-order data-bus utilization %.4f / %.4f = %.3f (target "

@@ -5,7 +5,7 @@ saturate the channel).
 Port 5 is the display port; ports 0..4 saturate the channel with reads and writes: endless
 random INCR bursts of 1 to 4 lines (64 to 256 bytes), half reads and half writes, uniformly
 random lines of a 256 MiB footprint (every rank and bank, mostly row misses and bank
-conflicts), up to 16 bursts open per port (the port limit), no backpressure. Refresh is on at
+conflicts), up to 16 bursts open per port (the port's limit), no backpressure. Refresh is on at
 the reset tREFI with the postponement limit REF.postpone_max = 1: every refresh is forced when
 due, the steady state of any limit under continuous traffic, so that the window holds the
 refreshes of both ranks.
@@ -170,30 +170,34 @@ class FlPerfUrgentTest(FlBaseTest):
         tck = self.tb.core_ps / 4.0
         t_rfc = self.tb.timing["RFC"] * tck
         hit_ref = 0
-        for b, (_, _, t_ar, t_last) in zip(bursts, lat):
+        noref = []
+        for b, (_, lat_last, t_ar, t_last) in zip(bursts, lat):
             ranks = {amap.map(a >> cfg.OFF_BITS)[0] for a in
                      range(b.addr, b.addr + b.nbeats * cfg.AXI_BYTES, cfg.LINE_BYTES)}
             t_ref = [self.t_ref_ps(t) for t, rk in refs if rk in ranks]
             if any(t_ar < tr + t_rfc and tr < t_last for tr in t_ref):
                 hit_ref += 1
+            else:
+                noref.append(lat_last)
         self.display_log += [(name, b.addr, b.nbeats, x[0], x[1], x[2])
                              for b, x in zip(bursts, lat)]
         first = [x[0] for x in lat]
         last = [x[1] for x in lat]
         worst = max(last)
         nref = [sum(1 for t, rk in refs if rk == r) for r in range(cfg.NUM_RANKS)]
+        worst_noref = max(noref) if noref else 0.0
         self.logger.info("%s: %d display reads, latency AR to RLAST worst %.1f, mean %.1f core "
                          "cycles (target <= %d); AR to first R worst %.1f, mean %.1f; %d reads "
-                         "open across a refresh of their rank; REF per rank %s; data-bus "
-                         "utilization of the other ports %.3f", name, len(lat), worst,
-                         sum(last) / len(last), TARGET, max(first), sum(first) / len(first),
-                         hit_ref, nref, util)
+                         "open across a refresh of their rank, worst of the others %.1f; REF "
+                         "per rank %s; data-bus utilization of the other ports %.3f", name,
+                         len(lat), worst, sum(last) / len(last), TARGET, max(first),
+                         sum(first) / len(first), hit_ref, worst_noref, nref, util)
         worst_k = sorted(range(len(lat)), key=lambda i: -last[i])[:5]
         self.logger.info("%s: slowest display reads: %s", name,
                          [(f"{bursts[i].addr:#x}", bursts[i].nbeats, f"{last[i]:.1f}")
                           for i in worst_k])
         return {"worst": worst, "worst_first": max(first), "n": len(lat), "hit_ref": hit_ref,
-                "util": util}
+                "worst_noref": worst_noref, "util": util}
 
     def t_ref_ps(self, t_nck):
         """Simulation time (ps) of DRAM clock t_nck (four per core cycle from tb_cycle 0)."""
@@ -212,6 +216,7 @@ class FlPerfUrgentTest(FlBaseTest):
             for name, r in res.items():
                 f.write(f"urgent_{name}_worst_cycles {r['worst']:.1f}\n"
                         f"urgent_{name}_worst_first_beat_cycles {r['worst_first']:.1f}\n"
+                        f"urgent_{name}_worst_no_refresh_cycles {r['worst_noref']:.1f}\n"
                         f"urgent_{name}_reads {r['n']}\nurgent_{name}_bg_util {r['util']:.4f}\n")
         bad = [f"{n}: worst {r['worst']:.1f} cycles" for n, r in res.items()
                if r["worst"] > TARGET]

@@ -2,17 +2,18 @@
 self-refresh to the first DRAM command, at most the programmed exit time plus 16 cycles).
 
 Repeated controller quiesce and wake: QREQn low, QACCEPTn low once every rank is in
-self-refresh (the device model confirms it); after a random stay (zero to a few hundred
-cycles, so that the wake also meets the DFI low-power handshake still settling) a request is
-presented at a stopped port (a read to rank 0, to rank 1, a write, or reads to both ranks),
-then QREQn rises at a random point of the core clock period. For the write wakes the master
-holds its W beats until the AW handshake (AXI4 allows either order); a last wake presents a
-write whose W beats come before AW is accepted, W first being as legal, after the measured
-figure is written. Measured: QREQn rise to the
-first DRAM command other than the exits SRX/PDX (device model), in core cycles, against
-ceil(tXS / 4) + 16 with tXS the programmed exit time (timing field XS, nCK; four nCK per core
-cycle). The first command per rank is printed too; the data read back is checked by the
-scoreboard."""
+self-refresh (the device model confirms it); after a stay of 0 to 400 cycles (short ones meet
+the DFI low-power handshake still settling) a request is presented at the stopped port (a
+read to rank 0, to rank 1, a write, or reads to both ranks), then QREQn rises at a random
+point of the core clock period. Measured: QREQn rise to the first DRAM command other than the
+exits SRX/PDX (device model), in core cycles, against ceil(tXS / 4) + 16, tXS being the
+programmed exit time (timing field XS, nCK; four nCK per core cycle). The first command per
+rank is printed too; the data read back is checked by the scoreboard.
+
+For the measured write wakes the master holds its W beats until the AW handshake; a last wake,
+after the figure is written, sends the W beats of its write before AW is accepted (AXI4 allows
+either order): the controller must not accept the quiesce with data taken in, which the bound
+Q-channel checker verifies."""
 
 import math
 
