@@ -23,7 +23,7 @@ Offset  Name           Type Fields                                              
                             [6] ap_en, [7] cg_en, [8] pd_en, [9] sr_en,                 0x0079
                                                                                         (see
                             [10] sw_sr_req, [11] scrub_en, [12] timing_apply (W1P)      below)
-0x00C   STATUS         RO   [0] init_done, [1] train_done, [3:2] train_pass per rank,
+0x00C   STATUS         RO   [0] init_done, [1] train_done (sticky), [3:2] train_pass per rank,
                             [5:4] sched_table, [6] timing_apply pending,
                             [11:8] rank 0 power state, [15:12] rank 1 power state
                             (0 idle, 1 power-down, 2 self-refresh), [16] map_err

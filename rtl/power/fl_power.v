@@ -160,13 +160,30 @@ module fl_power #(
     // drain completes; afterwards the self-refresh request takes over.
     wire ctrl_stop_pend = ctrl_stop && !ctrl_sr_req_reg && !core_idle;
 
-    // Rank 0 first; the request is held until issued.
+    // Rank 0 first when neither is held. The scheduler picks a request a cycle before it
+    // issues it and raises ready in the issue cycle, so the granted rank (and with it the
+    // payload) is held from the first cycle of a request until its ready: a rank-0 request
+    // that appears meanwhile must not take the other rank's ready as its own.
     assign pwr_req_valid = |r_req_valid;
     assign pwr_req_rank  = grant_rank;
     generate
         if (NUM_RANKS > 1) begin : g_mux_two
-            assign grant_rank   = !r_req_valid[0];
+            reg  hold_reg;
+            reg  hold_rank_reg;
+            wire hold_ok = hold_reg && r_req_valid[hold_rank_reg];
+
+            assign grant_rank   = hold_ok ? hold_rank_reg : !r_req_valid[0];
             assign pwr_req_type = grant_rank ? r_req_type[7:4] : r_req_type[3:0];
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    hold_reg      <= 1'b0;
+                    hold_rank_reg <= 1'b0;
+                end else begin
+                    hold_reg      <= pwr_req_valid && !pwr_req_ready;
+                    hold_rank_reg <= grant_rank;
+                end
+            end
         end else begin : g_mux_one
             assign grant_rank   = 1'b0;
             assign pwr_req_type = r_req_type[3:0];

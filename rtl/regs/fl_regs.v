@@ -363,6 +363,7 @@ module fl_regs #(
     reg         apply_pend_reg;
     reg         map_err_reg;
     reg         init_done_q_reg;
+    reg         train_done_st_reg;  // STATUS.train_done: set by the one-cycle train_done
     reg         train_done_q_reg;
     reg         inj_done_reg;
 
@@ -626,9 +627,11 @@ module fl_regs #(
     always @(posedge clk) begin
         if (rst) begin
             init_done_q_reg  <= 1'b0;
+            train_done_st_reg <= 1'b0;
             train_done_q_reg <= 1'b0;
         end else begin
             init_done_q_reg  <= init_done;
+            train_done_st_reg <= train_done_st_reg || train_done;
             train_done_q_reg <= train_done;
         end
     end
@@ -672,7 +675,7 @@ module fl_regs #(
                           (NUM_RANKS > 1) ? {1'b0, pwr_state[NUM_RANKS*3-1 -: 3]} : 4'd0,
                           1'b0, pwr_state[2:0],
                           1'b0, apply_pend_reg, sched_table,
-                          train_pass2, train_done, init_done};
+                          train_pass2, train_done_st_reg, init_done};
     wire [31:0] ref_status = {{(32 - NUM_RANKS * 4){1'b0}}, ref_pending};
 
     always @* begin
