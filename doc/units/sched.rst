@@ -102,7 +102,10 @@ Policy
 ------
 
 - Served queue (registered): the write queue drains from wrq_count >= cfg_wr_hi_wm until
-  wrq_count <= cfg_wr_lo_wm, or when no read is available; otherwise reads. Adaptive mode
+  wrq_count <= cfg_wr_lo_wm, or when no read is available; otherwise reads. One drain issues at
+  most hi - lo WRs (the arbiter refills the write queue while it drains); a drain that ends on
+  that budget is followed by a read turn of as many RDs, or until no read is available; a full
+  write queue drains at once. Adaptive mode
   serves both queues while the write queue is above the low watermark. Urgent and aged entries
   are eligible whatever queue is served. For this choice an entry counts as available only if
   some bank of its rank allows a command (not inside tRFC, tZQCS/tZQCL, tMOD, tXS or tXP, not in

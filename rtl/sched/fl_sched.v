@@ -295,12 +295,57 @@ module fl_sched #(
     wire rq_head_aged;
     wire wq_head_aged;
     reg  drain_reg;
+    reg  drain_next;
+    reg  rd_turn_reg;
+    reg  rd_turn_next;
+    reg  [7:0] turn_cnt_reg;
+    reg  [7:0] turn_cnt_next;
     reg  side_wr_reg;
     reg  both_reg;
+    localparam [CNT_W+7:0] WRQ_FULL = WRQ_DEPTH[CNT_W+7:0];
     wire [CNT_W+7:0] count_x = {8'd0, wrq_count};
     wire [CNT_W+7:0] hi_x = {{CNT_W{1'b0}}, cfg_wr_hi_wm};
     wire [CNT_W+7:0] lo_x = {{CNT_W{1'b0}}, cfg_wr_lo_wm};
-    wire drain_next = (count_x >= hi_x) ? 1'b1 : ((count_x <= lo_x) ? 1'b0 : drain_reg);
+    wire [7:0] wm_gap = (cfg_wr_hi_wm > cfg_wr_lo_wm) ? (cfg_wr_hi_wm - cfg_wr_lo_wm) : 8'd1;
+    wire wr_on_bus = wr_issue_reg && !col_fill_reg;
+
+    // Write drain from the high to the low watermark, bounded: the arbiter refills the write
+    // queue while it drains, so one drain issues at most hi - lo WRs; a drain that ends on that
+    // budget is followed by a read turn of as many RDs (or until no read is available). A full
+    // write queue drains at once (the arbiter grants no write until a line is free).
+    always @* begin
+        drain_next    = drain_reg;
+        rd_turn_next  = rd_turn_reg;
+        turn_cnt_next = turn_cnt_reg;
+        if (drain_reg) begin
+            if (wr_on_bus) begin
+                turn_cnt_next = turn_cnt_reg + 8'd1;
+            end
+            if (count_x <= lo_x) begin
+                drain_next    = 1'b0;
+                turn_cnt_next = 8'd0;
+            end else if (wr_on_bus && ((turn_cnt_reg + 8'd1) >= wm_gap)) begin
+                drain_next    = 1'b0;
+                rd_turn_next  = 1'b1;
+                turn_cnt_next = 8'd0;
+            end
+        end else begin
+            if (rd_turn_reg && rd_issue_reg) begin
+                turn_cnt_next = turn_cnt_reg + 8'd1;
+            end
+            if (rd_turn_reg && (!rq_any_avail ||
+                                (rd_issue_reg && ((turn_cnt_reg + 8'd1) >= wm_gap)))) begin
+                rd_turn_next  = 1'b0;
+                turn_cnt_next = 8'd0;
+            end
+            if (((count_x >= hi_x) && !rd_turn_next) || (count_x >= WRQ_FULL)) begin
+                drain_next    = 1'b1;
+                rd_turn_next  = 1'b0;
+                turn_cnt_next = 8'd0;
+            end
+        end
+    end
+
     wire side_wr_next = mode_inorder ?
         (wq_any_avail && (drain_reg || !rq_any_avail || wq_head_aged) &&
          !(rq_head_aged && !wq_head_aged)) :
@@ -310,13 +355,17 @@ module fl_sched #(
 
     always @(posedge clk) begin
         if (rst) begin
-            drain_reg   <= 1'b0;
-            side_wr_reg <= 1'b0;
-            both_reg    <= 1'b0;
+            drain_reg    <= 1'b0;
+            rd_turn_reg  <= 1'b0;
+            turn_cnt_reg <= 8'd0;
+            side_wr_reg  <= 1'b0;
+            both_reg     <= 1'b0;
         end else begin
-            drain_reg   <= drain_next;
-            side_wr_reg <= side_wr_next;
-            both_reg    <= both_next;
+            drain_reg    <= drain_next;
+            rd_turn_reg  <= rd_turn_next;
+            turn_cnt_reg <= turn_cnt_next;
+            side_wr_reg  <= side_wr_next;
+            both_reg     <= both_next;
         end
     end
 
