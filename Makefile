@@ -15,7 +15,9 @@ RTL_F      := rtl/fl_ddrc.f
 TS         := --timescale 1ns/1ps
 export PATH := /usr/local/bin:$(PATH)
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw elab test bench synth formal venv clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw elab test bench synth formal venv clean \
+	mutants
+.PHONY: coverage
 
 all: lint elab test
 
@@ -82,10 +84,30 @@ bench: venv
 synth:
 	$(MAKE) -C syn synth
 
+# Every .sby under dv/formal, all its tasks, run from the repository root (the [files] paths
+# are relative to it); work folders and logs in $(FORMAL_BUILD). Any task not PASS fails.
+FORMAL_BUILD ?= $(BUILD)/formal
 formal:
-	@for f in dv/formal/*/*.sby; do \
-	  echo "sby: $$f"; (cd $$(dirname $$f) && sby -f $$(basename $$f)) || exit 1; \
+	@mkdir -p $(FORMAL_BUILD); for f in dv/formal/*/*.sby; do \
+	  n=$$(basename $$f .sby); echo "sby: $$f"; \
+	  sby -f --prefix $(FORMAL_BUILD)/$$n $$f > $(FORMAL_BUILD)/$$n.log 2>&1 \
+	    || { grep -a -E 'summary|DONE|ERROR' $(FORMAL_BUILD)/$$n.log; exit 1; }; \
+	  grep -a -E 'DONE' $(FORMAL_BUILD)/$$n.log | sed 's/^SBY *[0-9:]* //'; \
 	done
+
+# The whole suite with Verilator coverage into $(COV_BUILD), then dv/coverage/report.py; the
+# report runs even when a test fails, and either failing fails the target.
+COV_BUILD ?= $(BUILD)/coverage
+coverage: venv
+	@st=0; \
+	$(VPY) dv/run.py --configs $(CONFIGS) --coverage --no-model-tests \
+	  --build-root $(COV_BUILD) || st=1; \
+	$(VPY) dv/coverage/report.py --configs $(CONFIGS) --build-root $(COV_BUILD) || st=1; \
+	exit $$st
+
+# Mutation check: every row of dv/mutants/mutants.tsv planted in a copy under build/mutants/.
+mutants: venv
+	$(VPY) dv/mutants/run.py
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,184 @@
+// fl_arb_pick_chk: bound checker for fl_arb_pick (one direction of the port arbiter).
+//
+// Grant: one-hot or zero, only to a requester, present whenever a request is,
+// gnt_valid and gnt_idx consistent with gnt; an urgent request wins over every
+// other; a grant not taken (grant_en low) does not move while the requests and
+// the configuration stay. Aging: with a non-zero age limit L, a requester that
+// keeps requesting while no urgent request is present sees at most L + N - 2
+// taken grants to others (the count restarts when the configuration changes).
+// Policy state (also proved, as lemmas of the same formal proof): the last
+// granted vector is one-hot or zero and matches its index and the above-last
+// mask; the last granted requester is not aged; nothing is aged one cycle after
+// aging is disabled; a requester not aged has fewer than L refusals once it has
+// been idle or granted since the last change of L; the aging count of a
+// requester is within its refusal count, and once it is aged its count plus its
+// round-robin distance from the last granted requester is at most L + N - 1.
+module fl_arb_pick_chk #(
+    parameter integer N    = 7,
+    parameter integer PW_W = 4
+) (
+    input wire                                    clk,
+    input wire                                    rst,
+    input wire [                      N*PW_W-1:0] cfg_weight,
+    input wire                                    cfg_qos_en,
+    input wire [                             7:0] cfg_age_limit,
+    input wire [                           N-1:0] req,
+    input wire [                           N-1:0] req_urgent,
+    input wire [                         N*4-1:0] req_qos,
+    input wire                                    grant_en,
+    input wire [                           N-1:0] gnt,
+    input wire                                    gnt_valid,
+    input wire [((N > 1) ? $clog2(N) : 1) - 1:0] gnt_idx,
+    // policy state of the bound instance
+    input wire [                           N-1:0] last_reg,
+    input wire [((N > 1) ? $clog2(N) : 1) - 1:0] last_idx_reg,
+    input wire [                           N-1:0] above_last_reg,
+    input wire [                           N-1:0] aged_reg,
+    input wire [                         N*8-1:0] age_cnt_reg
+);
+
+    logic       grant;
+    logic       urgent_any;
+    int         wait_max;
+    int         wait_grants   [N];
+    logic [N-1:0] settled;
+    logic [N-1:0] ref_above;
+
+    assign grant      = gnt_valid && grant_en;
+    assign urgent_any = (req & req_urgent) != '0;
+    assign wait_max   = int'(cfg_age_limit) + N - 2;
+
+    // A change of the configuration restarts the aging counts and skips the checks
+    // of that cycle (the bound assumes a fixed limit); settled[k]: requester k was idle
+    // or granted since the last change of the age limit.
+    logic [N*PW_W-1:0] cfg_weight_d;
+    logic              cfg_qos_en_d;
+    logic [       7:0] cfg_age_limit_d;
+    logic              age_steady;
+    logic              cfg_steady;
+    logic              cfg_off;
+
+    assign age_steady = cfg_age_limit == cfg_age_limit_d;
+    assign cfg_steady = age_steady && cfg_weight == cfg_weight_d && cfg_qos_en == cfg_qos_en_d;
+    assign cfg_off    = rst || !cfg_steady;
+
+    always_ff @(posedge clk) begin
+        cfg_weight_d    <= cfg_weight;
+        cfg_qos_en_d    <= cfg_qos_en;
+        cfg_age_limit_d <= cfg_age_limit;
+        for (int k = 0; k < N; k++) begin
+            if (rst || !req[k] || (grant && gnt[k]) || urgent_any || cfg_age_limit == 8'd0 ||
+                !cfg_steady) begin
+                wait_grants[k] <= 0;
+            end else if (grant) begin
+                wait_grants[k] <= wait_grants[k] + 1;
+            end
+            if (rst || !req[k] || (grant && gnt[k])) begin
+                settled[k] <= age_steady;
+            end else if (!age_steady) begin
+                settled[k] <= 1'b0;
+            end
+        end
+    end
+
+    always_comb begin
+        ref_above = '1;
+        for (int k = 0; k < N; k++) begin
+            if (last_reg != '0 && k <= int'(last_idx_reg)) begin
+                ref_above[k] = 1'b0;
+            end
+        end
+    end
+
+    a_gnt_onehot :
+    assert property (@(posedge clk) disable iff (rst) $onehot0(gnt))
+    else $error("fl_arb_pick_chk: gnt not one-hot");
+    a_gnt_to_req :
+    assert property (@(posedge clk) disable iff (rst) (gnt & ~req) == '0)
+    else $error("fl_arb_pick_chk: grant to a non-requester");
+    a_gnt_any :
+    assert property (@(posedge clk) disable iff (rst) (req != '0) |-> (gnt != '0))
+    else $error("fl_arb_pick_chk: requests but no grant");
+    a_gnt_valid :
+    assert property (@(posedge clk) disable iff (rst) gnt_valid == (gnt != '0))
+    else $error("fl_arb_pick_chk: gnt_valid does not match gnt");
+    a_gnt_idx :
+    assert property (@(posedge clk) disable iff (rst) gnt_valid |-> gnt[gnt_idx])
+    else $error("fl_arb_pick_chk: gnt_idx does not match gnt");
+    a_urgent_first :
+    assert property (@(posedge clk) disable iff (rst) urgent_any |-> (gnt & req_urgent) != '0)
+    else $error("fl_arb_pick_chk: urgent request passed over");
+    a_hold :
+    assert property (@(posedge clk) disable iff (rst) gnt_valid && !grant_en |=> !$stable(
+        req
+    ) || !$stable(
+        req_urgent
+    ) || !$stable(
+        req_qos
+    ) || !$stable(
+        cfg_weight
+    ) || !$stable(
+        cfg_qos_en
+    ) || !$stable(
+        cfg_age_limit
+    ) || $stable(
+        gnt
+    ))
+    else $error("fl_arb_pick_chk: grant moved without being taken");
+
+    l_last_onehot :
+    assert property (@(posedge clk) disable iff (rst) $onehot0(last_reg))
+    else $error("fl_arb_pick_chk: last granted vector not one-hot");
+    l_last_idx :
+    assert property (@(posedge clk) disable iff (rst) (last_reg == '0) ?
+        (last_idx_reg == '0) : (last_reg == (N'(1) << last_idx_reg)))
+    else $error("fl_arb_pick_chk: last granted index does not match its vector");
+    l_above_last :
+    assert property (@(posedge clk) disable iff (rst) above_last_reg == ref_above)
+    else $error("fl_arb_pick_chk: above-last mask does not match the last grant");
+    l_last_not_aged :
+    assert property (@(posedge clk) disable iff (rst) (last_reg & aged_reg) == '0)
+    else $error("fl_arb_pick_chk: last granted requester is aged");
+    l_aged_has_last :
+    assert property (@(posedge clk) disable iff (rst) (aged_reg == '0) || (last_reg != '0))
+    else $error("fl_arb_pick_chk: aged requester before any grant");
+    l_aged_en :
+    assert property (@(posedge clk) disable iff (rst) $past(
+        cfg_age_limit
+    ) == 8'd0 |-> aged_reg == '0)
+    else $error("fl_arb_pick_chk: aged requester with aging disabled");
+
+    genvar gk;
+    generate
+        for (gk = 0; gk < N; gk++) begin : g_req
+            wire [7:0] cnt = age_cnt_reg[gk*8+:8];
+            int        rr_dist;
+            assign rr_dist = (gk > int'(last_idx_reg)) ? gk - int'(last_idx_reg) :
+                gk + N - int'(last_idx_reg);
+
+            a_no_starve :
+            assert property (@(posedge clk) disable iff (cfg_off) wait_grants[gk] <= wait_max)
+            else
+                $error(
+                    "fl_arb_pick_chk: requester %0d passed over %0d times (limit %0d)",
+                    gk,
+                    wait_grants[gk],
+                    wait_max
+                );
+            l_age_below :
+            assert property (@(posedge clk) disable iff (cfg_off)
+                settled[gk] && cfg_age_limit != 8'd0 && !aged_reg[gk] |->
+                cnt < cfg_age_limit)
+            else $error("fl_arb_pick_chk: requester %0d not aged after %0d refusals", gk, cnt);
+            l_wait_cnt :
+            assert property (@(posedge clk) disable iff (cfg_off)
+                !aged_reg[gk] |-> wait_grants[gk] <= int'(cnt))
+            else $error("fl_arb_pick_chk: requester %0d aging count below its refusals", gk);
+            l_wait_aged :
+            assert property (@(posedge clk) disable iff (cfg_off)
+                aged_reg[gk] |-> wait_grants[gk] + rr_dist <= wait_max + 1)
+            else $error("fl_arb_pick_chk: aged requester %0d too far from the pointer", gk);
+        end
+    endgenerate
+
+endmodule

@@ -1,0 +1,18 @@
+// fl_ctrl_bind: binds the checkers of the port arbiter and the ROB free list, the control
+// blocks proved by SymbiYosys besides the common cells (dv/formal). Parameters pass
+// through from the bound instance; ports connect by name, the policy state and the free
+// vector by their register names inside the bound module.
+bind fl_arb_pick fl_arb_pick_chk #(
+    .N   (N),
+    .PW_W(PW_W)
+) u_chk (.*);
+bind fl_arb fl_arb_chk #(
+    .NREQ      (NREQ),
+    .LADDR_W   (LADDR_W),
+    .AXI_ID_W  (AXI_ID_W),
+    .META_W    (META_W),
+    .LINE_W    (LINE_W),
+    .LINE_BYTES(LINE_BYTES),
+    .ROB_W     (ROB_W)
+) u_chk (.*);
+bind fl_rob_alloc fl_rob_alloc_chk #(.DEPTH(DEPTH)) u_chk (.*);

@@ -1,0 +1,197 @@
+// fl_arb_pick_formal: formal harness for fl_arb_pick (read with read_slang).
+//
+// Environment: reset in the first cycle; the configuration (weights, QoS enable,
+// age limit) is held constant; requests, urgent flags, QoS values and grant_en
+// are free. watch is an arbitrary requester index, held constant (read_slang does
+// not honour the anyconst attribute, so it is a free input with a stability
+// assumption).
+// Properties: gnt is one-hot or zero, only to a requester, present whenever a
+// request is, gnt_valid and gnt_idx consistent with gnt; an urgent request wins
+// over every other; a grant not taken (grant_en low) does not move: with the same
+// requests in the next cycle the same requester is offered. Aging: with a
+// non-zero age limit L, while requester watch keeps requesting and no urgent
+// request is present, it sees at most L + N - 2 taken grants to others: the L-th
+// ages it, and the requester then granted is the last one; the aged round robin
+// reaches watch after at most the N - 2 requesters between them.
+// Lemmas on the policy state (proved with the properties, they make the
+// induction short): the last-granted vector is one-hot or zero and matches its
+// index and the above-last mask; the last granted requester is not aged; a
+// requester not aged has refusals below L, and the watch count does not exceed
+// them; once watch is aged, its count plus its round-robin distance from the
+// last granted requester is at most L + N - 2.
+// The same properties and lemmas are concurrent SVA in
+// dv/assertions/fl_arb_pick_chk.sv.
+module fl_arb_pick_formal #(
+    parameter integer N    = 3,
+    parameter integer PW_W = 2
+) (
+    input wire                                    clk,
+    input wire                                    rst,
+    input wire [                      N*PW_W-1:0] cfg_weight,
+    input wire                                    cfg_qos_en,
+    input wire [                             7:0] cfg_age_limit,
+    input wire [                           N-1:0] req,
+    input wire [                           N-1:0] req_urgent,
+    input wire [                         N*4-1:0] req_qos,
+    input wire                                    grant_en,
+    input wire [((N > 1) ? $clog2(N) : 1) - 1:0] watch
+);
+
+    localparam integer IDX_W = (N > 1) ? $clog2(N) : 1;
+    localparam integer WAIT_W = 10;
+    localparam integer N_I = N;
+    localparam [IDX_W:0] N_VAL = N_I[IDX_W:0];
+    localparam [WAIT_W-1:0] WAIT_ONE = {{(WAIT_W - 1) {1'b0}}, 1'b1};
+    localparam [WAIT_W-1:0] WAIT_SAT = {WAIT_W{1'b1}};
+    localparam [WAIT_W-1:0] N_M2 = N_I - 2;
+    localparam [WAIT_W-1:0] N_W = N_I;
+    localparam integer AGE_W = 8;
+    localparam [N-1:0] ONE_HOT_0 = {{(N - 1) {1'b0}}, 1'b1};
+
+    wire [    N-1:0] gnt;
+    wire             gnt_valid;
+    wire [IDX_W-1:0] gnt_idx;
+
+    fl_arb_pick #(
+        .N   (N),
+        .PW_W(PW_W)
+    ) u_dut (
+        .clk          (clk),
+        .rst          (rst),
+        .cfg_weight   (cfg_weight),
+        .cfg_qos_en   (cfg_qos_en),
+        .cfg_age_limit(cfg_age_limit),
+        .req          (req),
+        .req_urgent   (req_urgent),
+        .req_qos      (req_qos),
+        .grant_en     (grant_en),
+        .gnt          (gnt),
+        .gnt_valid    (gnt_valid),
+        .gnt_idx      (gnt_idx)
+    );
+
+    reg                past_valid = 1'b0;
+    reg                rst_d;
+    reg [  N*PW_W-1:0] cfg_weight_d;
+    reg                cfg_qos_en_d;
+    reg [         7:0] cfg_age_limit_d;
+    reg [IDX_W-1:0]    watch_d;
+    reg                held_d;
+    reg [       N-1:0] req_d;
+    reg [       N-1:0] req_urgent_d;
+    reg [     N*4-1:0] req_qos_d;
+    reg [       N-1:0] gnt_d;
+    reg [WAIT_W-1:0]   wait_grants;
+    wire               grant;
+    wire               urgent_any;
+    wire [WAIT_W-1:0]  wait_max;
+
+    assign grant      = gnt_valid && grant_en;
+    assign urgent_any = (req & req_urgent) != {N{1'b0}};
+    assign wait_max   = {{(WAIT_W - 8) {1'b0}}, cfg_age_limit} + N_M2;
+
+    // Policy state of the design (lemmas).
+    wire [N-1:0]       last = u_dut.last_reg;
+    wire [IDX_W-1:0]   last_idx = u_dut.last_idx_reg;
+    wire [N-1:0]       above_last = u_dut.above_last_reg;
+    wire [N-1:0]       aged = u_dut.aged_reg;
+    wire [N*AGE_W-1:0] age_cnt = u_dut.age_cnt_reg;
+    reg  [N-1:0]       ref_above;
+    reg                age_below;
+    reg  [AGE_W-1:0]   watch_cnt;
+    wire [WAIT_W-1:0]  watch_w = {{(WAIT_W - IDX_W) {1'b0}}, watch};
+    wire [WAIT_W-1:0]  last_w = {{(WAIT_W - IDX_W) {1'b0}}, last_idx};
+    wire [WAIT_W-1:0]  watch_dist = (watch_w > last_w) ? watch_w - last_w : watch_w + N_W - last_w;
+
+    always @* begin : p_lemma_ref
+        integer k;
+        ref_above = {N{1'b1}};
+        age_below = 1'b1;
+        watch_cnt = {AGE_W{1'b0}};
+        for (k = 0; k < N; k = k + 1) begin
+            if (last != {N{1'b0}} && k <= last_idx) begin
+                ref_above[k] = 1'b0;
+            end
+            if (!aged[k] && (age_cnt[k*AGE_W+:AGE_W] >= cfg_age_limit)) begin
+                age_below = 1'b0;
+            end
+            if (k == watch) begin
+                watch_cnt = age_cnt[k*AGE_W+:AGE_W];
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        past_valid      <= 1'b1;
+        rst_d           <= rst;
+        cfg_weight_d    <= cfg_weight;
+        cfg_qos_en_d    <= cfg_qos_en;
+        cfg_age_limit_d <= cfg_age_limit;
+        watch_d         <= watch;
+        held_d          <= gnt_valid && !grant_en;
+        req_d           <= req;
+        req_urgent_d    <= req_urgent;
+        req_qos_d       <= req_qos;
+        gnt_d           <= gnt;
+    end
+
+    // Taken grants to others while watch keeps requesting without being served.
+    always @(posedge clk) begin
+        if (rst || !req[watch] || (grant && gnt[watch]) || urgent_any ||
+            (cfg_age_limit == 8'd0)) begin
+            wait_grants <= {WAIT_W{1'b0}};
+        end else if (grant && (wait_grants != WAIT_SAT)) begin
+            wait_grants <= wait_grants + WAIT_ONE;
+        end
+    end
+
+    // Environment
+    always @* begin
+        if (!past_valid) begin
+            m_reset : assume (rst);
+        end
+        if (past_valid) begin
+            m_watch_const : assume (watch == watch_d);
+            m_cfg_weight_const : assume (cfg_weight == cfg_weight_d);
+            m_cfg_qos_en_const : assume (cfg_qos_en == cfg_qos_en_d);
+            m_cfg_age_const : assume (cfg_age_limit == cfg_age_limit_d);
+        end
+        m_watch_range : assume ({1'b0, watch} < N_VAL);
+    end
+
+    // Properties (checked out of reset)
+    always @* begin
+        if (past_valid && !rst) begin
+            a_gnt_onehot : assert ((gnt & (gnt - 1'b1)) == {N{1'b0}});
+            a_gnt_to_req : assert ((gnt & ~req) == {N{1'b0}});
+            a_gnt_any : assert ((req == {N{1'b0}}) || (gnt != {N{1'b0}}));
+            a_gnt_valid : assert (gnt_valid == (gnt != {N{1'b0}}));
+            a_gnt_idx : assert (!gnt_valid || gnt[gnt_idx]);
+            a_urgent_first : assert (!urgent_any || ((gnt & req_urgent) != {N{1'b0}}));
+            a_no_starve : assert (wait_grants <= wait_max);
+            l_last_onehot : assert ((last & (last - 1'b1)) == {N{1'b0}});
+            l_last_idx :
+            assert ((last == {N{1'b0}}) ? (last_idx == {IDX_W{1'b0}}) :
+                                 (last == (ONE_HOT_0 << last_idx)));
+            l_above_last : assert (above_last == ref_above);
+            l_last_not_aged : assert ((last & aged) == {N{1'b0}});
+            l_aged_has_last : assert ((aged == {N{1'b0}}) || (last != {N{1'b0}}));
+            l_aged_en : assert ((cfg_age_limit != 8'd0) || (aged == {N{1'b0}}));
+            l_age_below : assert ((cfg_age_limit == 8'd0) || age_below);
+            l_wait_cnt : assert (aged[watch] || (wait_grants <= {2'b00, watch_cnt}));
+            l_wait_aged : assert (!aged[watch] || (wait_grants + watch_dist <= wait_max + 1'b1));
+        end
+        if (past_valid && !rst && !rst_d && held_d && (req == req_d) &&
+            (req_urgent == req_urgent_d) && (req_qos == req_qos_d)) begin
+            a_hold : assert (gnt == gnt_d);
+        end
+    end
+
+    // Reachability: the aging bound is tight.
+    always @* begin
+        if (past_valid && !rst) begin
+            c_wait_max : cover ((cfg_age_limit != 8'd0) && (wait_grants == wait_max));
+        end
+    end
+
+endmodule
