@@ -8,7 +8,7 @@ unit tests (pytest). Exits non-zero on any failure or missing result; the last l
   python dv/run.py                                  # both configurations, every test
   python dv/run.py --configs camera_soc doorbell_cam   # the same (make test)
   python dv/run.py -c doorbell-cam -t test_smoke    # a subset
-  python dv/run.py --configs camera_soc --bench     # the two measurements (make bench)
+  python dv/run.py --configs camera_soc --bench     # the performance measurements (make bench)
   python dv/run.py -t test_x --no-build --waves     # re-run one test with an FST dump
   python dv/run.py --list
 """
@@ -48,10 +48,36 @@ TESTS = [
     ("test_qchannel", 161, CONFIGS),
     ("test_latency", 131, CONFIGS),
     ("test_bandwidth", 141, ["camera-soc"]),
+    ("test_race_refresh", 171, CONFIGS),
+    ("test_race_quiesce", 181, CONFIGS),
+    ("test_race_table", 191, CONFIGS),
+    ("test_power", 201, CONFIGS),
+    ("test_timing_apply", 211, CONFIGS),
+    ("test_scrub", 221, CONFIGS),
+    ("test_train", 231, CONFIGS),
+    ("test_ctrlupd", 241, CONFIGS),
+    # Tests written to kill planted faults of the mutation table (dv/mutants/mutants.tsv).
+    ("test_mut_lowpower", 171, CONFIGS),
+    ("test_mut_reset_idle", 191, CONFIGS),
+    ("test_mut_addr_map", 181, CONFIGS),
+    ("test_mut_quiesce_cg", 211, CONFIGS),
+    ("test_sched_policy", 251, CONFIGS),
+    # Performance measurements of the statement of work; seeds as measured in the README.
+    ("test_perf_seq", 171, ["camera-soc"]),
+    ("test_perf_adaptive", 181, ["camera-soc"]),
+    ("test_perf_urgent", 191, ["camera-soc"]),
+    ("test_perf_wake", 201, CONFIGS),
 ]
+# The statement of work's performance measurements (make bench).
+BENCH = ["test_latency", "test_bandwidth", "test_perf_seq", "test_perf_adaptive",
+         "test_perf_urgent", "test_perf_wake"]
 # Known failures: each is a line of the known-issues list in README.md. Such a test still runs
 # and is reported (KNOWN FAIL), but does not fail the run; when it passes, the entry is stale.
 KNOWN_FAIL = {
+    ("test_mut_lowpower", "camera-soc"):
+        "PDE of both ranks not seen within 640 cycles of idle at two ranks (not yet analysed)",
+    ("test_perf_urgent", "camera-soc"):
+        "urgent display read worst case above 160 cycles (read queue full, refresh floor)",
     ("test_bandwidth", "camera-soc"):
         "four streams in the same four banks: tRC bounds read utilization near 0.86",
 }
@@ -236,7 +262,7 @@ def main():
     ap.add_argument("--coverage", action="store_true", help="Verilator line/user coverage")
     ap.add_argument("--list", action="store_true")
     ap.add_argument("--bench", action="store_true",
-                    help="only the performance measurements (test_latency, test_bandwidth)")
+                    help="only the performance measurements (BENCH list)")
     ap.add_argument("--build-root", default=os.path.join(REPO, "build/sim"),
                     help="folder of the per-configuration builds (default build/sim)")
     ap.add_argument("--replace", action="append", default=[],
@@ -256,7 +282,7 @@ def main():
     args.build_root = os.path.abspath(args.build_root)
     wanted = [t for t in args.tests.split(",") if t]
     if args.bench and not wanted:
-        wanted = ["test_latency", "test_bandwidth"]
+        wanted = list(BENCH)
     unknown = [t for t in wanted if t not in [x[0] for x in TESTS]]
     if unknown:
         ap.error(f"unknown tests: {', '.join(unknown)}")

@@ -6,8 +6,9 @@
 // (0 counts as 1) consecutive grants while it is in the chosen class; then the pointer moves
 // to the next requester above it (wrapping). Aging: a requester that saw cfg_age_limit grants
 // to others in a row while requesting (0 disables) is served ahead of QoS and weights, the
-// aged ones in round-robin order, so no requester starves unless urgent traffic saturates
-// (urgent grants do not move the round-robin pointer).
+// aged ones in round-robin order. Urgent grants move the round-robin pointer too: with urgent
+// requests arriving about every other grant, an aged requester can be passed over for as long
+// as that pattern lasts (a known limit); it is served once urgent traffic pauses.
 // Timing: every mask comes from registered state and the requests (no serial scan): a 16-class
 // suffix OR for the QoS maximum, two fl_arb_prio picks for the round robin.
 module fl_arb_pick #(
@@ -189,18 +190,13 @@ module fl_arb_pick #(
         end
     end
 
-    // An urgent grant leaves the round-robin pointer and the run where they are: with urgent
-    // requests arriving every other grant, a moving pointer would keep passing over an aged
-    // requester.
-    wire gnt_is_urgent = |(gnt & urgent_req);
-
     always @* begin : p_pointer_next
         last_next       = last_reg;
         last_idx_next   = last_idx_reg;
         above_last_next = above_last_reg;
         run_cnt_next    = run_cnt_reg;
         run_more_next   = run_more_reg;
-        if (grant && !gnt_is_urgent) begin
+        if (grant) begin
             last_next       = gnt;
             last_idx_next   = gnt_idx;
             above_last_next = gnt_at_or_above & ~gnt;
