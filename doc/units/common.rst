@@ -323,6 +323,16 @@ Formal (SymbiYosys, ``abc pdr``, unbounded proofs; run from the repository root)
 - ``sby -f dv/formal/fl_credit/fl_credit.sby``: MAX = 1, 4, 5; count within 0..MAX and ``avail``
   consistent for any take/give; with legal usage assumed, count equals a reference counter.
 
+- ``dv/formal/fl_arb_prio``: N = 1, 2, 3, 5, 7, 8, 16; ``dv/formal/fl_fifo_async``: both clocks
+  (multiclock), DEPTH 4 and 8, two and three synchronizer stages, a single reset for both
+  sides as the reset rule requires. The unit-level proofs of the port arbiter's pick and
+  credit gating (``dv/formal/fl_arb_pick``, ``dv/formal/fl_arb``) and of the ROB free list
+  (``dv/formal/fl_rob_alloc``) use the same flow. The arbiter's aging bound is proved for
+  cycles without urgent requests (L + N - 2 grants to others, tight by a cover).
+
+``make formal`` runs every ``.sby`` under ``dv/formal`` from the repository root and fails on any
+task that is not PASS (37 tasks).
+
 ``read_slang`` does not honour the ``anyconst`` attribute, so the harnesses use free inputs with
 a stability assumption for the arbitrary constants. The harness properties are written as
 immediate assertions; each also exists as concurrent SVA in the cell's checker.
