@@ -244,6 +244,33 @@ def merge_coverage(paths, out):
     return hit, total, merged
 
 
+# Bookkeeping lines of fl_metrics.txt that are not measurements of the design.
+SIM_KEYS = ("sim_cycles", "model_cycles", "model_cps", "wall_s")
+
+
+def print_figures(results, args):
+    """One table of the figures the tests measured (their fl_metrics.txt, written before a
+    test checks its target), also written to <build root>/figures.txt."""
+    rows = []
+    for c, t, s, ok, dt, note in sorted(results, key=lambda r: (r[1], r[0])):
+        path = os.path.join(args.build_root, cfg_dir(c), "run", t, "fl_metrics.txt")
+        if not os.path.exists(path):
+            continue
+        verdict = "pass" if ok else ("known failure" if (t, c) in KNOWN_FAIL else "FAIL")
+        with open(path) as f:
+            for line in f:
+                parts = line.split()
+                if len(parts) == 2 and parts[0] not in SIM_KEYS:
+                    rows.append(f"{t:22s} {c:13s} {parts[0]:42s} {parts[1]:>10s}  {verdict}")
+    if not rows:
+        return
+    head = f"{'test':22s} {'configuration':13s} {'figure':42s} {'value':>10s}  test result"
+    text = "\n".join(["measured figures:", head] + rows)
+    print(text)
+    with open(os.path.join(args.build_root, "figures.txt"), "w") as f:
+        f.write(text + "\n")
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("-c", "--config", "--configs", dest="config", nargs="+",
@@ -352,6 +379,7 @@ def main():
         hit, total, _ = merge_coverage(covs, cov_out)
         print(f"functional coverage: {hit} of {total} bins hit "
               f"({os.path.relpath(cov_out, REPO)})")
+    print_figures(results, args)
     print(f"total time {time.time() - t_all:.1f} s")
     if known:
         print(f"{known} known failures (README.md, Known issues), not counted below")
