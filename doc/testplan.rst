@@ -82,8 +82,14 @@ DDR4 device and DFI PHY (``dv/model/fl_ddr4_dev.py``, ``fl_dfi_phy.py``)
    (optional random PHY update requests; the DFI must stay idle and the acknowledge come
    within 64 cycles plus the longest data latency) and the low-power handshake (no exit
    while ``dfi_lp_ack`` is high; ``dfi_dram_clk_disable`` only in self-refresh after tCKESR).
-   Injects single- and double-bit flips in storage or on one read's data. A violation fails
-   the test at once with the command, the rule, the parameter and the clocks seen.
+   Low-power handshake checks: a DFI low-power request rises only with every rank in
+   self-refresh (power manager unit page; power-down does not use the handshake) and with
+   ``dfi_lp_wakeup`` equal to the programmed code (when the test gives it);
+   ``dfi_dram_clk_disable`` only while ``dfi_lp_ack`` is high; SRX only with both requests and
+   the acknowledge low. Injects single- and double-bit flips in storage or on one read's data;
+   a test may also rewrite stored data (training mismatch) or switch the model's timing set
+   (timing apply at self-refresh). A violation fails the test at once with the command, the
+   rule, the parameter and the clocks seen.
    One rule goes beyond the table: REF, MRS, ZQCS, ZQCL and SRE are refused within tRP of a
    PRE (explicit or internal) of a bank of the rank, since a bank is closed only once its
    precharge completes in a DDR4 device; the table lists tRP only from PREA.
@@ -142,6 +148,38 @@ test_qchannel       port quiesce with a write burst half accepted (denied at the
 test_latency        idle row-hit read latency (target 14 + ceil((trddata_en + tphy_rdlat)/4))
 test_bandwidth      DFI read-data utilization, 4 ports of sequential 256-byte reads, refresh on
                     (target 85 %), camera-soc only
+test_race_refresh   tREFI 1600 nCK, REF.postpone_max 3 (camera-soc) / 1 (doorbell-cam), every port
+                    streaming into one row per bank of each rank: refresh forced at the limit
+                    with reads waiting for the row it closes (required); deadlines, tRFC, data
+test_race_quiesce   port quiesce with AW and some W beats taken (denied at PWR0.q_timeout, QACCEPTn
+                    high, QACTIVE high, QDENY falls after QREQn); controller quiesce with a half
+                    burst and posted writes (denied); controller quiesce with posted writes not yet
+                    in DRAM (required; accepted in self-refresh with every write in DRAM); other
+                    ports' random traffic throughout
+test_race_table     adaptive mode, HIST period 16, thresholds 1.5 / 0.625, read-heavy, write-heavy
+                    and balanced phases: STATUS.sched_table takes two or more values, a table switch
+                    within 8 cycles of a read/write turnaround (required)
+test_power          CTRL.pd_en, sr_en, pd_idle 24, sr_idle 300, lp_wakeup 6, tREFI 1600 nCK, P 2,
+                    random traffic with gaps around both thresholds: PDE/PDX/SRE/SRX on every rank,
+                    CKE and exit timing, deadlines across self-refresh, DFI low-power handshake,
+                    STATUS power state; then sr_idle 1000 (above tREFI): self-refresh still reached
+test_timing_apply   shadow set written under traffic, T_ACTIVE unchanged, CTRL.timing_apply pending
+                    (STATUS), not applied while active; applied in self-refresh (sw_sr_req):
+                    timing_applied, T_ACTIVE = shadow, device model on the new set from the last
+                    SRE; T_PHY_WRLAT 12 refused (timing_err, T_ACTIVE unchanged, shadow kept)
+test_scrub          MAP_LIMIT 128 lines, all written; ECC_INJ one bit: corrected read, ECC_CE_CNT,
+                    ECC_ADDR (row, column, bank), ECC_SYND, IRQ; scrubber (interval 4) under traffic
+                    rewrites the stored word; ECC_INJ two bits: SLVERR on word 0's beats,
+                    ECC_UE_CNT, ECC_SYND UE bit, still SLVERR after a scrub pass, poisoned
+                    partial write-back
+test_train          CTRL.train_en: per rank a WR and a RD of the training line from DRAM,
+                    STATUS.train_done, train_pass all ranks, no train_fail; after a system reset
+                    the device model corrupts the last rank's stored line (ECC off): train_pass
+                    clear for that rank only, IRQ_RAW.train_fail, irq
+test_ctrlupd        CTRLUPD.interval 300 with idle gaps: dfi_ctrlupd_req with no data in flight, at
+                    least the interval after the previous update, DFI idle until ack falls; PHY
+                    updates every 150 .. 500 cycles under traffic: ack within 64 + the longest
+                    data latency (measured), some with transactions outstanding, never both at once
 =================== ===============================================================================
 
 Measurements
@@ -192,64 +230,99 @@ Race                                                            Where
 a read that hits a write as that write drains to DRAM           test_race_drain (fails if not
                                                                 observed: rd_during_drain),
                                                                 test_random
-the refresh postponement limit reached while row hits pending   test_refresh (cover
+the refresh postponement limit reached while row hits pending   test_race_refresh (fails if not
+                                                                observed: a REF at the limit
+                                                                with reads waiting for the
+                                                                closed row), test_refresh
+                                                                (cover
                                                                 refresh_at_limit_row_hits_pending)
-quiesce requested with a burst half accepted, or with the       test_qchannel (port: AW taken,
-write buffer non-empty                                          W held; controller: posted
-                                                                writes in the buffer)
+quiesce requested with a burst half accepted, or with the       test_race_quiesce (port and
+write buffer non-empty                                          controller with AW and some W
+                                                                beats taken; controller with
+                                                                posted writes not in DRAM,
+                                                                fails if not observed),
+                                                                test_qchannel
 a partial-write read-modify-write racing a second write to the  test_race_rmw (fails if not
 same line                                                       observed: rmw_second_write),
                                                                 test_random
-an arbiter table switch during a read/write turnaround          test_random (adaptive mode,
-                                                                short history period; cover
-                                                                table_switch_at_turnaround,
-                                                                observed, not required)
+an arbiter table switch during a read/write turnaround          test_race_table (fails if not
+                                                                observed within 8 cycles),
+                                                                test_random (cover
+                                                                table_switch_at_turnaround)
 =============================================================== ================================
 
 Not covered yet
 ---------------
 
-- Power-down entry and exit, the timing_apply flow at self-refresh, the scrubber, the training
-  read-back, controller update requests (CTRLUPD interval), the urgent display-read latency
-  target (160 cycles), the adaptive-versus-in-order utilization target (8 %).
+- The urgent display-read latency target (160 cycles) and the adaptive-versus-in-order
+  utilization target (8 %) are measured by the performance tests (``test_perf_*``), not by
+  this list.
+- The training pattern's value is not checked (no document defines it); the test checks that
+  what the device returns decides train_pass.
+- The scrubber's walk order and interval are not measured; the test only requires the rewrite
+  within a few passes over 128 lines.
 - Check bits on the DFI are not compared with an independent code until the ECC unit page
   defines the code.
 
 Status
 ------
 
-Run of ``python dv/run.py --configs camera_soc doorbell_cam`` on the RTL of 2026-12-19 00:35
-on a shared 8-core machine at a load of about 25 (wall times are two to four times those of an
-idle machine; an earlier run at a load of 10 took 304 s in all): model unit tests 25 passed;
-builds 787 s (camera-soc) and 255 s (doorbell-cam) in parallel; 30 of 31 simulations passed;
-total 970 s. Wall time per test in seconds:
+Run of ``python dv/run.py --configs camera_soc doorbell_cam --build-root build/dv2`` on the RTL
+of 2026-12-19 02:03 (commit 8bd5746 plus the working tree) on a shared 8-core machine at a
+load of about 5 to 12: model unit tests 25 passed; builds 337 s (camera-soc) and 114 s
+(doorbell-cam) in parallel; total 568 s; ``58 passed, 1 failed`` with 2 known failures not
+counted. The one failure is test_mut_lowpower at camera-soc (a test of the mutation table,
+owned there). Wall time per test in seconds:
 
-=================== ========== ============ ==========================================
+=================== ========== ============ ================================================
 Test                camera-soc doorbell-cam Result
-=================== ========== ============ ==========================================
-test_smoke          22.3       9.1          pass
-test_regs           52.9       13.7         pass
-test_bursts         67.5       64.1         pass
-test_strobes        41.1       20.3         pass
-test_decerr         42.5       10.6         pass
-test_id_order       27.4       11.4         pass
-test_row_policy     62.5       27.1         pass
-test_refresh        78.6       39.3         pass
-test_random         61.0       41.2         pass
-test_race_drain     35.7       13.3         pass
-test_race_rmw       48.7       26.6         pass
-test_reset_traffic  114.0      44.6         pass
-test_ecc            35.1       33.8         pass
-test_qchannel       26.4       23.2         pass; wake 158 cycles (bound tXS + 16 = 160)
-test_latency        21.7       18.0         pass; 19 cycles AR FIFO to R FIFO (target 21)
-test_bandwidth      112.1      --           fails: 0.707 DFI read-data utilization
-                                            (target 0.85)
-=================== ========== ============ ==========================================
+=================== ========== ============ ================================================
+test_smoke          40.8       5.5          pass
+test_regs           92.8       6.5          pass
+test_bursts         106.3      19.8         pass
+test_strobes        83.6       9.5          pass
+test_decerr         68.5       7.1          pass
+test_id_order       50.4       6.0          pass
+test_row_policy     112.2      9.9          pass
+test_refresh        123.6      10.0         pass
+test_random         92.7       12.5         pass
+test_race_drain     63.7       5.2          pass
+test_race_rmw       63.2       7.3          pass
+test_reset_traffic  66.2       7.9          pass
+test_ecc            40.7       5.3          pass
+test_qchannel       27.2       4.6          pass
+test_latency        22.7       4.3          pass
+test_bandwidth      65.6       --           known failure (below)
+test_race_refresh   22.4       6.3          pass
+test_race_quiesce   12.1       4.5          pass
+test_race_table     18.9       7.6          pass
+test_power          44.8       15.3         pass
+test_timing_apply   36.4       9.1          pass
+test_scrub          30.1       12.4         pass
+test_train          16.4       3.6          pass
+test_ctrlupd        27.5       8.7          pass
+test_mut_lowpower   10.2       7.7          camera-soc fails (mutation test, owned there)
+test_mut_reset_idle 20.3       6.5          pass
+test_mut_addr_map   25.3       6.4          pass
+test_mut_quiesce_cg 15.0       5.0          pass
+test_perf_seq       45.1       --           pass
+test_perf_adaptive  55.8       --           pass
+test_perf_urgent    49.9       --           known failure (performance tests)
+test_perf_wake      18.6       3.9          pass
+=================== ========== ============ ================================================
 
-Also run (RTL of 00:14): the randomized tests (test_random, test_race_drain, test_race_rmw,
-test_reset_traffic, test_bursts, test_strobes, test_id_order, test_refresh) with ``--seed``
-1001, 1002 and 1003 in both configurations: 48 of 48 passed. Not run: ``--coverage`` (line and
-branch coverage), ``make bench`` as a separate target (its two tests ran in the full run).
+Also run, on the RTL of 00:58 and 01:38: the eight tests from test_race_refresh to test_ctrlupd
+with ``--seed`` 1001, 1002 and 1003 in both configurations (test_qchannel too at 1001). All
+passed except test_train (STATUS.train_done was a one-cycle pulse) and test_power (a due
+refresh restarted the idle counter; the power request mux switched rank under a pending
+request, so that rank 0 missed a refresh at camera-soc), the faults fixed in the RTL of 02:00.
+On the RTL of 02:03 (same build as the table): the eight tests with ``--seed`` 1001 and 1002 in
+both configurations, and test_power also with 201 and 1003, all passed, after test_power's
+power-down STATUS check was made deterministic (it had relied on a rank being in power-down at
+the gap's sampling point, which seeds 1001 and 1002 missed). A second full run of the same
+command on the RTL of 02:29 (load about 15; builds 774 s and 229 s; total 1105 s, with
+test_sched_policy added to the list): ``60 passed, 0 failed``, 3 known failures
+(test_bandwidth, test_perf_urgent, test_mut_lowpower at camera-soc). Not run: ``--coverage``.
 
 Known issues:
 
@@ -259,7 +332,6 @@ Known issues:
   stream about 16 lines in flight, four per bank), and four banks bound by tRC (18.5 cycles)
   give at most 4 x 4 / 18.5 = 0.86 before refresh. The stream placement is unchanged; the
   target is the statement of work's.
-- Cover points not hit in a full run: fl.dram.cmd PDE/PDX and fl.event power_down, ctrlupd
-  (no test yet, see above); fl.refresh.postponed 3..8 (test_refresh limits postponement to 2);
-  fl.dram.col_phase 1 and 3 (the scheduler put every column command on phase 0 or 2 in these
-  tests).
+- Cover points not hit in the full run above (97 of 104 bins hit): fl.refresh.postponed 4..8
+  (the highest limit programmed is 3, in test_race_refresh); fl.dram.col_phase 1 and 3 (the
+  scheduler put every column command on phase 0 or 2 in these tests).

@@ -51,6 +51,11 @@ class FlBaseTest(uvm_test):
         self.phy = self.env.phy
         self.sb = self.env.sb
         self.cov = self.env.cov
+        if os.environ.get("FL_TRACE_CMDS"):
+            # Debug aid: every DRAM command the device model decodes, in the test's log.
+            self.dev.listeners.append(
+                lambda e: self.logger.info("DRAM %s", {k: v for k, v in e.items()
+                                                       if k != "beats"}))
 
     # ------------------------------------------------------------------ run
     async def run_phase(self):

@@ -57,6 +57,8 @@ class FlDfiPhy:
         self.idle_window = False     # DFI must be idle (controller or PHY update)
         self.idle_window_why = ""
         self.lp_ack = 0
+        self.check_lp = True
+        self.lp_wakeup_expect = None
         self.cycles = 0
         self.active_cycles = 0
         self.t_start = None
@@ -191,6 +193,9 @@ class FlDfiPhy:
                 if cm in (SRX, PDX) and self.lp_ack:
                     self.fail(f"{cm} at nCK {base + p} while dfi_lp_ack is high (the exit waits "
                               f"for ack low)")
+                if cm == SRX and (int(d.dfi_lp_ctrl_req.value) or int(d.dfi_lp_data_req.value)):
+                    self.fail(f"SRX at nCK {base + p} while a DFI low-power request is high "
+                              f"(the requests fall before the exit)")
             if cmds and self.idle_window:
                 self.fail(f"{cmds} at nCK {base + p} during {self.idle_window_why}: the DFI must "
                           f"be idle")
@@ -284,7 +289,7 @@ class FlDfiPhy:
         d = self.dut
         while True:
             if not self.phyupd_enable or self.in_reset or not self.dev.init_done:
-                await Timer(2000 * self.core_period_ps, unit="ps")
+                await Timer(200 * self.core_period_ps, unit="ps")
                 continue
             gap = self.rnd.randint(*self.phyupd_interval)
             await Timer(gap * self.core_period_ps, unit="ps")
@@ -324,10 +329,18 @@ class FlDfiPhy:
             self.idle_window = False
 
     async def _lowpower(self):
-        """dfi_lp_ack follows (dfi_lp_ctrl_req | dfi_lp_data_req) after lp_ack_delay cycles."""
+        """dfi_lp_ack follows (dfi_lp_ctrl_req | dfi_lp_data_req) after lp_ack_delay cycles.
+        Checks (power manager unit page, "DFI low-power handshake"): a request rises only
+        when every rank is in self-refresh (power-down does not use the handshake; one cycle
+        of slack for the sampling order), with dfi_lp_wakeup equal to the programmed code
+        (lp_wakeup_expect, None: not checked)."""
         d = self.dut
         while True:
+            prev = int(d.dfi_lp_ctrl_req.value) | int(d.dfi_lp_data_req.value)
             await First(Edge(d.dfi_lp_ctrl_req), Edge(d.dfi_lp_data_req))
+            now = int(d.dfi_lp_ctrl_req.value) | int(d.dfi_lp_data_req.value)
+            if now and not prev and not self.in_reset and self.check_lp:
+                cocotb.start_soon(self._lp_rise_check())
             for _ in range(self.lp_ack_delay):
                 await RisingEdge(d.core_clk)
             if self.in_reset:
@@ -336,6 +349,23 @@ class FlDfiPhy:
             d.dfi_lp_ack.value = req
             self.lp_ack = req
             self.stats_lp = getattr(self, "stats_lp", 0) + req
+
+    async def _lp_rise_check(self):
+        d = self.dut
+        for _ in range(2):
+            await RisingEdge(d.core_clk)
+        if self.in_reset:
+            return
+        states = [rk.state for rk in self.dev.ranks]
+        c = int(d.tb_cycle.value)
+        self.lp_rises = getattr(self, "lp_rises", 0) + 1
+        if any(s != "self-refresh" for s in states):
+            self.fail(f"DFI low-power request raised (cycle {c}) with ranks {states}: it rises "
+                      f"only when every rank is in self-refresh")
+        wk = int(d.dfi_lp_wakeup.value)
+        if self.lp_wakeup_expect is not None and wk != self.lp_wakeup_expect:
+            self.fail(f"dfi_lp_wakeup {wk:#x} with the low-power request (cycle {c}), "
+                      f"programmed {self.lp_wakeup_expect:#x}")
 
     async def _clk_disable(self):
         d = self.dut
@@ -347,6 +377,9 @@ class FlDfiPhy:
                 continue
             v = int(d.dfi_dram_clk_disable.value)
             c = int(d.tb_cycle.value)
+            if v and self.check_lp and not self.lp_ack:
+                self.fail(f"dfi_dram_clk_disable = {v:#x} in cycle {c} while dfi_lp_ack is low "
+                          f"(it rises once the PHY has acknowledged the low-power request)")
             for r in range(self.nr):
                 if (v >> r) & 1:
                     rk = dev.ranks[r]
