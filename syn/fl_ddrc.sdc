@@ -1,19 +1,27 @@
-# Flint-DDRC timing constraints (ASAP7 library units: picoseconds).
-# Core and DFI clock 400 MHz, port clocks 500 MHz, APB clock 100 MHz.
-set core_period 2500
+# Flint-DDRC timing constraints (ASAP7 library units: picoseconds), for the top level fl_ddrc and
+# for a unit synthesized on its own (its core clock port is clk).
+# Clocks from the statement of work: core and DFI clock 400 MHz, AXI port clocks 500 MHz, APB
+# clock 100 MHz. The flow reads clk_period (the core clock) as the mapping target of ABC.
+set clk_period  2500
 set port_period 2000
 set apb_period  10000
+# External input and output delay: 20 % of the period of the clock the port belongs to.
 set io_pct      0.2
 
-create_clock -name core_clk -period $core_period [get_ports core_clk]
-create_clock -name apb_pclk -period $apb_period [get_ports apb_pclk]
-set port_clocks {}
-foreach p [get_ports -quiet s_axi_aclk*] {
-    set n [get_name $p]
-    regsub -all {[\[\]]} $n {} cn
-    create_clock -name $cn -period $port_period $p
-    lappend port_clocks $cn
+set core_port [expr {[llength [get_ports -quiet core_clk]] ? "core_clk" : "clk"}]
+create_clock -name core_clk -period $clk_period [get_ports $core_port]
+if {[llength [get_ports -quiet apb_pclk]]} {
+    create_clock -name apb_pclk -period $apb_period [get_ports apb_pclk]
 }
+# One clock per AXI port: s_axi_aclk[p] is clock s_axi_aclk<p> (s_axi_aclk0 in a port unit).
+set port_clocks [dict create]
+foreach p [get_ports -quiet s_axi_aclk*] {
+    set idx 0
+    regexp {\[([0-9]+)\]$} [get_name $p] -> idx
+    create_clock -name s_axi_aclk$idx -period $port_period $p
+    dict set port_clocks $idx s_axi_aclk$idx
+}
+set num_ports [dict size $port_clocks]
 
 # Every crossing between these clocks goes through fl_sync_bit, fl_fifo_async (Gray pointers,
 # one bit changes per write or read; the storage read by the other side is written a cycle
@@ -21,7 +29,8 @@ foreach p [get_ports -quiet s_axi_aclk*] {
 # Such a path is not timed as synchronous: it is bounded by the faster of the two periods
 # (launch to capture, clock latency ignored), which bounds the Gray pointer skew and keeps the
 # held data settled before the toggle is seen. Hold is not checked across the domains.
-set all_clks [concat [list core_clk apb_pclk] $port_clocks]
+set all_clks [list]
+foreach c [get_clocks *] { lappend all_clks [get_name $c] }
 foreach a $all_clks {
     foreach b $all_clks {
         if {$a == $b} { continue }
@@ -33,29 +42,37 @@ foreach a $all_clks {
     }
 }
 
-# Inputs and outputs: 20 % of the period of the clock the port belongs to.
-set core_in  [list]
-set core_out [list]
-foreach p [all_inputs -no_clocks] {
-    set n [get_name $p]
-    if {[string match s_axi_* $n] || [string match s_apb_* $n] || $n == "apb_presetn"} {
-        continue
+# Every other port is timed against the clock of its interface, with the external delay above:
+# - s_axi_*: each bus is flattened with port p at [p*W +: W], so bit i of a bus of NUM_PORTS*W
+#   bits belongs to port i / W (s_axi_aresetn[p] too: synchronized in its own port domain);
+# - s_apb_* and the APB reset (apb_presetn at the top, apb_rst in fl_regs): APB clock;
+# - everything else (DFI, Q-channels, irq, core_rst_n): core clock. The Q-channel requests and
+#   the resets are asynchronous and synchronized at the input; the delay still bounds the path
+#   to the first synchronizer stage.
+set bus_bits [dict create]
+foreach p [concat [all_inputs -no_clocks] [all_outputs]] {
+    regsub {\[[0-9]+\]$} [get_name $p] {} base
+    dict incr bus_bits $base
+}
+proc fl_port_clock {name} {
+    global bus_bits num_ports port_clocks port_period apb_period clk_period
+    if {[string match s_axi_* $name]} {
+        set idx 0
+        regexp {\[([0-9]+)\]$} $name -> idx
+        regsub {\[[0-9]+\]$} $name {} base
+        set w [expr {[dict get $bus_bits $base] / $num_ports}]
+        return [list [dict get $port_clocks [expr {$idx / $w}]] $port_period]
     }
-    lappend core_in $p
+    if {[string match s_apb_* $name] || $name == "apb_presetn" || $name == "apb_rst"} {
+        return [list apb_pclk $apb_period]
+    }
+    return [list core_clk $clk_period]
 }
-set_input_delay  [expr $core_period * $io_pct] -clock core_clk $core_in
+foreach p [all_inputs -no_clocks] {
+    lassign [fl_port_clock [get_name $p]] clk period
+    set_input_delay [expr {$period * $io_pct}] -clock $clk $p
+}
 foreach p [all_outputs] {
-    set n [get_name $p]
-    if {[string match s_axi_* $n] || [string match s_apb_* $n]} { continue }
-    lappend core_out $p
-}
-set_output_delay [expr $core_period * $io_pct] -clock core_clk $core_out
-set_input_delay  [expr $apb_period * $io_pct] -clock apb_pclk [get_ports {s_apb_* apb_presetn}]
-set_output_delay [expr $apb_period * $io_pct] -clock apb_pclk [get_ports {s_apb_prdata* s_apb_pready s_apb_pslverr}]
-# The AXI ports of all instances share one bus per signal (flattened); they are constrained
-# against the first port clock, which has the same period as every port clock.
-if {[llength $port_clocks] > 0} {
-    set pc [lindex $port_clocks 0]
-    set_input_delay  [expr $port_period * $io_pct] -clock $pc [get_ports {s_axi_a* s_axi_w* s_axi_bready s_axi_rready}]
-    set_output_delay [expr $port_period * $io_pct] -clock $pc [get_ports {s_axi_awready s_axi_wready s_axi_b* s_axi_arready s_axi_r*}]
+    lassign [fl_port_clock [get_name $p]] clk period
+    set_output_delay [expr {$period * $io_pct}] -clock $clk $p
 }

@@ -1,15 +1,16 @@
-# doorbell-cam place and route on ASAP7 (make pnr), both corners.
+# doorbell-cam place and route on ASAP7 (make pnr): slow (WC) and fast (BC) corners.
+# Design files, include directories and parameters come from the rtl/ lists (see syn/Makefile).
 export PLATFORM            = asap7
 export DESIGN_NAME         = fl_ddrc
 export DESIGN_NICKNAME     = fl_ddrc_doorbell_cam
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
-export VERILOG_FILES       = $(shell sed -e 's|^|$(FL_ROOT)/|' $(FL_ROOT)/syn/asap7_files.txt)
-export VERILOG_INCLUDE_DIRS = $(FL_ROOT)/rtl/include
-export VERILOG_TOP_PARAMS  = NUM_PORTS 2 AXI_DATA_W 64 AXI_ID_W 4 AXI_ADDR_W 32 \
-                             PORT_RD_OUT 4 PORT_WR_OUT 4 DQ_W 32 NUM_RANKS 1 BG_W 1 BA_W 2 \
-                             ROW_W 16 COL_W 10 RDQ_DEPTH 8 WB_LINES 8 ROB_DEPTH 16 DEVICE_X16 1
+export VERILOG_FILES       = $(addprefix $(FL_ROOT)/,$(shell sed -e '/^#/d' $(FL_FILES)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(FL_ROOT)/,\
+                               $(shell cd $(FL_ROOT) && sed -n 's/^+incdir+//p' $(FL_LISTS)))
+export SYNTH_SLANG_ARGS    = --timescale 1ns/1ps -f $(FL_ROOT)/rtl/cfg/doorbell_cam.f
 export SDC_FILE            = $(FL_ROOT)/syn/fl_ddrc.sdc
+export POST_FLOORPLAN_TCL  = $(FL_ROOT)/syn/worst_paths.tcl
 export ADDITIONAL_LEFS     = $(FL_MACRO_LEFS)
 export ADDITIONAL_LIBS     = $(FL_MACRO_LIBS)
 export CORNER              = WC
