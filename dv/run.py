@@ -62,6 +62,7 @@ TESTS = [
     ("test_mut_addr_map", 181, CONFIGS),
     ("test_mut_quiesce_cg", 211, CONFIGS),
     ("test_sched_policy", 251, CONFIGS),
+    ("test_wbuf_perf", 261, CONFIGS),
     # Performance measurements of the statement of work; seeds as measured in the README.
     ("test_perf_seq", 171, ["camera-soc"]),
     ("test_perf_adaptive", 181, ["camera-soc"]),
@@ -69,7 +70,7 @@ TESTS = [
     ("test_perf_wake", 201, CONFIGS),
 ]
 # The statement of work's performance measurements (make bench).
-BENCH = ["test_latency", "test_bandwidth", "test_perf_seq", "test_perf_adaptive",
+BENCH = ["test_latency", "test_wbuf_perf", "test_bandwidth", "test_perf_seq", "test_perf_adaptive",
          "test_perf_urgent", "test_perf_wake"]
 # Known failures: each is a line of the known-issues list in README.md. Such a test still runs
 # and is reported (KNOWN FAIL), but does not fail the run; when it passes, the entry is stale.

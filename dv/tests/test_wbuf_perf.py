@@ -11,13 +11,13 @@ cycle the first R beat enters the R FIFO. A forward may not be slower than the i
 row hit: bound 14 + ceil((trddata_en + tphy_rdlat) / 4) core cycles (statement of work,
 "Idle row-hit read").
 
-Phase 2, merging never starves drains. Every port writes sub-ECC-word pieces (one to three
+Phase 2, merging never starves drains. Every port writes sub-ECC-word pieces (one or two
 bytes of one ECC word, by strobes) into a few lines shared by all ports, and full lines to
-fresh addresses, for a window of a few thousand core cycles, while one port reads another
-region so that reads are available and writes drain under the watermarks. Every write must
-complete, the write drain rate while the write queue is above its high watermark must reach
-the bound derived in drain_bound(), and every byte is read back and checked against the
-reference model."""
+fresh addresses, for a window of a few thousand core cycles, while the ports read another
+region (every port, its read limit in flight) so that reads stay available and writes drain
+under the watermarks. Every write must complete, the write drain rate while the write queue
+is above its high watermark must reach the bound derived in drain_bound(), and every byte is
+read back and checked against the reference model."""
 
 import math
 
@@ -186,18 +186,28 @@ class FlWbufPerfTest(FlBaseTest):
                 pend.append(b)
                 await self.run_bursts([b], wait=False)
 
-        async def reader():
+        async def reader(p):
+            # Reads of another region, the port's read limit in flight: reads stay available,
+            # so the write queue is served only from its high watermark (or when full).
+            pend = []
             while not stop[0]:
+                while len(pend) >= cfg.PORT_RD_OUT:
+                    await self.wait_bursts(pend[:1])
+                    pend = [b for b in pend if not (b.done is not None and b.done.is_set())]
                 a = rd_base + r.randrange(rd_lines) * lb
-                await self.run_bursts([g.read(0, a, lb, axi_id=r.randrange(4))])
+                b = g.read(p, a, lb, axi_id=4 + r.randrange(4))
+                pend.append(b)
+                await self.run_bursts([b], wait=False)
+            await self.wait_bursts(pend)
 
         tasks = [cocotb.start_soon(writer(p)) for p in range(nport)]
-        rt = cocotb.start_soon(reader())
+        rts = [cocotb.start_soon(reader(p)) for p in range(nport)]
         await self.idle(window)
         stop[0] = True
         for t in tasks:
             await t
-        await rt
+        for t in rts:
+            await t
         await self.wait_bursts(all_w)
         t_end = self.now_cycles()
         ps = self.tb.core_ps
