@@ -70,8 +70,8 @@ TESTS = [
     ("test_perf_wake", 201, CONFIGS),
 ]
 # The statement of work's performance measurements (make bench).
-BENCH = ["test_latency", "test_wbuf_perf", "test_bandwidth", "test_perf_seq", "test_perf_adaptive",
-         "test_perf_urgent", "test_perf_wake"]
+BENCH = ["test_latency", "test_wbuf_perf", "test_bandwidth", "test_perf_seq",
+         "test_perf_adaptive", "test_perf_urgent", "test_perf_wake"]
 # Known failures: each is a line of the known-issues list in README.md. Such a test still runs
 # and is reported (KNOWN FAIL), but does not fail the run; when it passes, the entry is stale.
 KNOWN_FAIL = {

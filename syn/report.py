@@ -106,8 +106,9 @@ def print_timing(text, path, kind, clock_list):
 
 
 def signal(name):
-    """Register or port name without the bit index and the flop cell suffix."""
+    """Register or port name without the pin, the [n] indices and the flop cell suffix."""
     name = name.replace("\\", "")
+    name = re.sub(r"/\w+$", "", name)
     name = re.sub(r"\$_\w+_$", "", name)
     name = re.sub(r"\[\d+\]", "", name)
     return name
