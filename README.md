@@ -117,15 +117,17 @@ test named, run by `make test` and `make bench` (`dv/run.py` prints them in one 
 | Idle row-hit read, AR to first R excluding the crossing: <= 14 + read latency (7) = 21 | 19 (24 with both crossings); doorbell-cam 19 | `test_latency` | met |
 | Urgent display reads, five ports saturating: worst case <= 160 | 176.8 (ARURGENT sideband), 145.6 (port marked urgent) | `test_perf_urgent` | missed (known issue) |
 | Q-channel wake from self-refresh to the first command: <= tXS + 16 = 160 | 160 (doorbell-cam 158) | `test_perf_wake` | met, no margin |
+| (write buffer) forward-hit read, AR to first R excluding the crossing | 12, no DRAM read (bound: the row-hit figure's 21) | `test_wbuf_perf` | met |
 
 Verification figures:
 
 | Figure | Value | Make target |
 |---|---|---|
-| Top-level suite, both configurations | 61 simulations and the model unit tests; see the CI log for the last count | `make test` |
+| Top-level suite, both configurations | 64 simulations (34 tests) plus the model unit tests: 62 passed, 0 failed, 3 known failures | `make test` |
 | Write buffer unit testbench | 10 of 10 pass | `make test` |
 | Formal proofs (arbiters, FIFOs, credit counter, ROB free list) | 37 tasks, all complete proofs | `make formal` |
 | Mutation check (30 one-line faults in copies) | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| `.ci/run` (lint, elab, test, formal) from an empty HOME and no build folder | passed in 9 min 45 s on this 8-core machine | `.ci/run` |
 | RTL line / branch coverage, both configurations merged | 99.2 % / 98.7 % (procedural code only), 97 of 104 cover bins; measured on the RTL of 01:30, before the last fixes | `make coverage` |
 
 Synthesis (`make synth`, ASAP7, Yosys with slang, slow corner, 400 MHz core clock): the whole
