@@ -130,12 +130,15 @@ Verification figures:
 | `.ci/run` (lint, elab, test, formal) from an empty HOME and no build folder | passed in 9 min 45 s on this 8-core machine | `.ci/run` |
 | RTL line / branch coverage, both configurations merged | 99.2 % / 98.7 % (procedural code only), 97 of 104 cover bins; measured on the RTL of 01:30, before the last fixes | `make coverage` |
 
-Synthesis (`make synth`, ASAP7, Yosys with slang, slow corner, 400 MHz core clock): the whole
-camera-soc design maps to 572,544 cells; its floorplan timing has not been obtained yet.
-Per-unit runs with the same SDC and configuration met the clock: `fl_sched` +155 ps
-(83,093 cells), `fl_wbuf` +493 ps (73,417 cells, RAM macros), `fl_rob` +531 ps (49,967 cells).
-These unit runs used a scratch flow around the same config; `make pnr` (doorbell-cam, past
-40,000 cells, so unit by unit) has not been run.
+Synthesis (`make synth`, ASAP7, Yosys with slang, slow corner WC, RVT, 400 MHz core clock,
+`syn/fl_ddrc.sdc`): camera-soc maps to 576,655 cells (84,450 flops, 14 RAM macros, 7 clock
+gates), 87,554 um2; floorplan timing (after synthesis and the floorplan's timing repair, before
+placement, so without wire delay and optimistic): worst setup slack +521.5 ps on core_clk
+(scheduler column pick into the row pick), +539 ps on the bounded clock crossings, no
+violation. doorbell-cam: 217,512 cells, 30,080 um2, worst setup slack +782.6 ps at the same
+stage. Both runs used the RTL of 00:27 UTC of the landing day; the later RTL fixes were not
+re-synthesized. Per-unit runs of the later RTL with the same SDC: `fl_sched` +155 ps,
+`fl_wbuf` +493 ps, `fl_rob` +531 ps. Placement, routing and hold (`make pnr`) have not been run.
 
 ## Known issues
 
@@ -165,8 +168,9 @@ Failing tests run in `make test` and are reported as KNOWN FAIL (`dv/run.py`, KN
   17 to 34 and about 25 minutes, past the half-hour aim together with the suite. `make coverage`
   exits 1 while cover bins are missed: column commands never use phases 1 and 3, and refresh
   postponement counts 4 to 8 are never reached.
-- Timing: full-design floorplan timing of camera-soc not obtained; `make pnr` not run; the
-  synthesized netlist has not been simulated (gate-level test from X in Icarus not done).
+- Timing: only floorplan timing (no wire delay) exists, on the RTL of 00:27; `make pnr` not
+  run; the synthesized netlist has not been simulated (gate-level test from X in Icarus not
+  done).
 - Init sequencer: an unknown opcode ends the sequence like END with no error flag (the register
   file has no input for it); a controller update can be requested while every rank is in
   self-refresh; a falling `dfi_init_complete` after start is not handled.
