@@ -77,6 +77,22 @@ uncorrectable ECC error on read data gets SLVERR on the affected beats. Per port
 ``PORT_RD_OUT`` read and ``PORT_WR_OUT`` write bursts outstanding, enforced by holding ARREADY
 and AWREADY low.
 
+Tie-offs
+--------
+
+A port that the SoC does not use keeps its clock running (or tied to another port's clock) and
+its reset connected to the system reset, and ties its inputs inactive: ``s_axi_awvalid``,
+``s_axi_wvalid``, ``s_axi_arvalid`` low, ``s_axi_bready`` and ``s_axi_rready`` high, every payload
+input (ID, address, length, size, burst, lock, cache, prot, QoS, data, strobe, last,
+``s_axi_arurgent``) low. Its Q-channel request ``s_qreq_n[p]`` may be tied low: the port then
+sits quiesced and its core-side clock is gated when ``CTRL.cg_en`` is set. ``qreq_n`` of the
+controller is tied high when the SoC has no power controller. A fewer-port build is a different
+``NUM_PORTS`` rather than tied-off ports. ``s_apb_pprot`` is recorded and may be tied to 0.
+The PHY-side inputs must be driven by a PHY: ``dfi_init_complete`` gates the whole
+initialization, ``dfi_phyupd_req`` low and ``dfi_lp_ack`` low if the PHY has no update or
+low-power handshake (then the controller never enters self-refresh with ``CTRL.sr_en`` set: it
+waits for the acknowledge).
+
 DFI and DRAM
 ------------
 
