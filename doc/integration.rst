@@ -89,9 +89,9 @@ sits quiesced and its core-side clock is gated when ``CTRL.cg_en`` is set. ``qre
 controller is tied high when the SoC has no power controller. A fewer-port build is a different
 ``NUM_PORTS`` rather than tied-off ports. ``s_apb_pprot`` is recorded and may be tied to 0.
 The PHY-side inputs must be driven by a PHY: ``dfi_init_complete`` gates the whole
-initialization, ``dfi_phyupd_req`` low and ``dfi_lp_ack`` low if the PHY has no update or
-low-power handshake (then the controller never enters self-refresh with ``CTRL.sr_en`` set: it
-waits for the acknowledge).
+initialization; ``dfi_phyupd_req`` and ``dfi_lp_ack`` are tied low if the PHY has no update or
+low-power handshake (self-refresh is then still entered and left, but ``dfi_dram_clk_disable``
+never rises, since it waits for the acknowledge).
 
 DFI and DRAM
 ------------
