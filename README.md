@@ -136,8 +136,8 @@ gates), 87,554 um2; floorplan timing (after synthesis and the floorplan's timing
 placement, so without wire delay and optimistic): worst setup slack +521.5 ps on core_clk
 (scheduler column pick into the row pick), +539 ps on the bounded clock crossings, no
 violation. doorbell-cam: 217,512 cells, 30,080 um2, worst setup slack +782.6 ps at the same
-stage. Both runs used the RTL of 00:27 UTC of the landing day; the later RTL fixes were not
-re-synthesized. Per-unit runs with the same SDC on intermediate RTL of the same day (a scratch
+stage. The camera-soc run used the RTL of 00:27 UTC of the landing day, the doorbell-cam run
+that of 23:20 the day before; the later RTL fixes were not re-synthesized. Per-unit runs with the same SDC on intermediate RTL of the same day (a scratch
 flow outside the repository, started between 00:25 and 01:45): `fl_sched` +155 ps, `fl_wbuf`
 +493 ps, `fl_rob` +531 ps. Placement, routing and hold (`make pnr`) have not been run.
 
