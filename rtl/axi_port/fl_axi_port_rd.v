@@ -72,7 +72,13 @@ module fl_axi_port_rd #(
     localparam integer BUF_LINES = 4;
     localparam integer OUT_W = $clog2(RD_OUT + 1);
     localparam [OUT_W-1:0] OUT_MAX = RD_OUT[OUT_W-1:0];
-    localparam [OUT_W-1:0] OUT_ONE = {{(OUT_W - 1) {1'b0}}, 1'b1};
+    // Credit counts of the interface limit and of the open bursts; the interface limit needs
+    // only its avail flag, the open-burst count only its full value.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [OUT_W-1:0] s_out_credits_unused;
+    wire             out_avail_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [OUT_W-1:0] out_credits;
 
     // AR FIFO word: {urgent, qos, burst, size, len, addr, id}.
     localparam integer AR_ID_OFF = 0;
@@ -137,34 +143,26 @@ module fl_axi_port_rd #(
     // Bursts outstanding at the AXI interface (port domain): an accepted AR adds one, the
     // handshake of an RLAST beat removes one. Counting here, not after the AR FIFO, bounds
     // what the master sees, the AR FIFO and the R FIFO included.
-    reg  [OUT_W-1:0] s_out_cnt_reg;
-    reg  [OUT_W-1:0] s_out_cnt_next;
     wire             s_ar_take = s_axi_arvalid && s_axi_arready;
     wire             s_rlast_take = s_axi_rvalid && s_axi_rready && s_axi_rlast;
+    wire             s_out_avail;
 
-    assign s_out_full = s_out_cnt_reg == OUT_MAX;
+    // Credits: one per burst the interface may still accept.
+    fl_credit #(
+        .MAX(RD_OUT)
+    ) u_s_out (
+        .clk  (s_axi_aclk),
+        .rst  (s_axi_rst),
+        .take (s_ar_take),
+        .give (s_rlast_take),
+        .avail(s_out_avail),
+        .count(s_out_credits_unused)
+    );
 
-    always @* begin
-        s_out_cnt_next = s_out_cnt_reg;
-        if (s_ar_take && !s_rlast_take) begin
-            s_out_cnt_next = s_out_cnt_reg + OUT_ONE;
-        end else if (!s_ar_take && s_rlast_take) begin
-            s_out_cnt_next = s_out_cnt_reg - OUT_ONE;
-        end
-    end
-
-    always @(posedge s_axi_aclk) begin
-        if (s_axi_rst) begin
-            s_out_cnt_reg <= {OUT_W{1'b0}};
-        end else begin
-            s_out_cnt_reg <= s_out_cnt_next;
-        end
-    end
+    assign s_out_full = !s_out_avail;
 
     // ------------------------------------------------------------------ open bursts (core)
     // Bursts open in the core domain, for rd_idle; never more than the interface count.
-    reg  [OUT_W-1:0] out_cnt_reg;
-    reg  [OUT_W-1:0] out_cnt_next;
     wire             ar_pop;
     wire             burst_close;
     wire             ar_allow;
@@ -172,22 +170,17 @@ module fl_axi_port_rd #(
     assign ar_allow = cfg_ctrl_en;
     assign ar_pop   = ar_m_valid && ar_m_ready;
 
-    always @* begin
-        out_cnt_next = out_cnt_reg;
-        if (ar_pop && !burst_close) begin
-            out_cnt_next = out_cnt_reg + OUT_ONE;
-        end else if (!ar_pop && burst_close) begin
-            out_cnt_next = out_cnt_reg - OUT_ONE;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (rst) begin
-            out_cnt_reg <= {OUT_W{1'b0}};
-        end else begin
-            out_cnt_reg <= out_cnt_next;
-        end
-    end
+    // Credits: one per burst not open in the core domain; all back means nothing is open.
+    fl_credit #(
+        .MAX(RD_OUT)
+    ) u_out (
+        .clk  (clk),
+        .rst  (rst),
+        .take (ar_pop),
+        .give (burst_close),
+        .avail(out_avail_unused),
+        .count(out_credits)
+    );
 
     // ------------------------------------------------------------------ burst split
     wire split_busy;
@@ -294,7 +287,7 @@ module fl_axi_port_rd #(
     assign s_axi_rlast = r_m_data[R_LAST_OFF];
 
     // ------------------------------------------------------------------ status
-    assign rd_idle = (out_cnt_reg == {OUT_W{1'b0}}) && !ar_m_valid && r_s_empty &&
+    assign rd_idle = (out_credits == OUT_MAX) && !ar_m_valid && r_s_empty &&
         !split_busy && beat_empty;
 
 endmodule

@@ -60,7 +60,13 @@ module fl_axi_port_wr #(
     localparam integer B_FIFO_DEPTH = 4;
     localparam integer OUT_W = $clog2(WR_OUT + 1);
     localparam [OUT_W-1:0] OUT_MAX = WR_OUT[OUT_W-1:0];
-    localparam [OUT_W-1:0] OUT_ONE = {{(OUT_W - 1) {1'b0}}, 1'b1};
+    // Credit counts of the interface limit and of the open bursts; the interface limit needs
+    // only its avail flag, the open-burst count only its full value.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [OUT_W-1:0] s_out_credits_unused;
+    wire             out_avail_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [OUT_W-1:0] out_credits;
 
     // AW FIFO word: {qos, burst, size, len, addr, id}.
     localparam integer AW_ID_OFF = 0;
@@ -195,34 +201,26 @@ module fl_axi_port_wr #(
     // ------------------------------------------------------------------ interface limit
     // Bursts outstanding at the AXI interface (port domain): an accepted AW adds one, a B
     // handshake removes one.
-    reg  [OUT_W-1:0] s_out_cnt_reg;
-    reg  [OUT_W-1:0] s_out_cnt_next;
     wire             s_aw_take = s_axi_awvalid && s_axi_awready;
     wire             s_b_take = s_axi_bvalid && s_axi_bready;
+    wire             s_out_avail;
 
-    assign s_out_full = s_out_cnt_reg == OUT_MAX;
+    // Credits: one per burst the interface may still accept.
+    fl_credit #(
+        .MAX(WR_OUT)
+    ) u_s_out (
+        .clk  (s_axi_aclk),
+        .rst  (s_axi_rst),
+        .take (s_aw_take),
+        .give (s_b_take),
+        .avail(s_out_avail),
+        .count(s_out_credits_unused)
+    );
 
-    always @* begin
-        s_out_cnt_next = s_out_cnt_reg;
-        if (s_aw_take && !s_b_take) begin
-            s_out_cnt_next = s_out_cnt_reg + OUT_ONE;
-        end else if (!s_aw_take && s_b_take) begin
-            s_out_cnt_next = s_out_cnt_reg - OUT_ONE;
-        end
-    end
-
-    always @(posedge s_axi_aclk) begin
-        if (s_axi_rst) begin
-            s_out_cnt_reg <= {OUT_W{1'b0}};
-        end else begin
-            s_out_cnt_reg <= s_out_cnt_next;
-        end
-    end
+    assign s_out_full = !s_out_avail;
 
     // ------------------------------------------------------------------ open bursts (core)
     // Bursts open in the core domain (AW pop to B push), for wr_idle.
-    reg  [OUT_W-1:0] out_cnt_reg;
-    reg  [OUT_W-1:0] out_cnt_next;
     wire             aw_pop;
     wire             b_push;
     wire             aw_allow;
@@ -230,22 +228,17 @@ module fl_axi_port_wr #(
     assign aw_allow = cfg_ctrl_en;
     assign aw_pop   = aw_m_valid && aw_m_ready;
 
-    always @* begin
-        out_cnt_next = out_cnt_reg;
-        if (aw_pop && !b_push) begin
-            out_cnt_next = out_cnt_reg + OUT_ONE;
-        end else if (!aw_pop && b_push) begin
-            out_cnt_next = out_cnt_reg - OUT_ONE;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (rst) begin
-            out_cnt_reg <= {OUT_W{1'b0}};
-        end else begin
-            out_cnt_reg <= out_cnt_next;
-        end
-    end
+    // Credits: one per burst not open in the core domain; all back means nothing is open.
+    fl_credit #(
+        .MAX(WR_OUT)
+    ) u_out (
+        .clk  (clk),
+        .rst  (rst),
+        .take (aw_pop),
+        .give (b_push),
+        .avail(out_avail_unused),
+        .count(out_credits)
+    );
 
     // ------------------------------------------------------------------ line assembly
     wire                b_ready;
@@ -318,7 +311,7 @@ module fl_axi_port_wr #(
     assign s_axi_bresp = b_m_data[B_RESP_OFF+:2];
 
     // ------------------------------------------------------------------ status
-    assign wr_idle = (out_cnt_reg == {OUT_W{1'b0}}) && !aw_m_valid && !w_m_valid && b_s_empty &&
+    assign wr_idle = (out_credits == OUT_MAX) && !aw_m_valid && !w_m_valid && b_s_empty &&
         !line_busy;
 
 endmodule
