@@ -171,7 +171,7 @@ module fl_axi_port_wr #(
     reg  [OWED_W-1:0] s_owed_next;
     reg               s_owed_pos_reg;
     wire              s_w_take = s_axi_wvalid && s_axi_wready;
-    wire              s_aw_beats_take = s_axi_awvalid && s_axi_awready;
+    wire              s_aw_take = s_axi_awvalid && s_axi_awready;
     wire [OWED_W-1:0] s_aw_beats = {{(OWED_W - 8) {1'b0}}, s_axi_awlen} + OWED_ONE;
     wire              w_allow = !stop || s_owed_pos_reg;
 
@@ -180,7 +180,7 @@ module fl_axi_port_wr #(
 
     always @* begin
         s_owed_next = s_owed_reg;
-        if (s_aw_beats_take) begin
+        if (s_aw_take) begin
             s_owed_next = s_owed_next + s_aw_beats;
         end
         if (s_w_take) begin
@@ -201,7 +201,6 @@ module fl_axi_port_wr #(
     // ------------------------------------------------------------------ interface limit
     // Bursts outstanding at the AXI interface (port domain): an accepted AW adds one, a B
     // handshake removes one.
-    wire             s_aw_take = s_axi_awvalid && s_axi_awready;
     wire             s_b_take = s_axi_bvalid && s_axi_bready;
     wire             s_out_avail;
 
