@@ -319,6 +319,14 @@ restarted after ``make -C syn budgets``)
    after 3.5 hours (13:12 to 16:43 UTC, stopped then), so the scheduler at camera-soc has no
    timing after placement.
 
+``make gls`` on the RTL of commit 6d75c21
+   Run from a copy of that commit (NUM_CORES=1 for synthesis, beside two layout runs). PASS.
+   ``make netlist``: 257,916 cells, 41,261 flops (all DFFHQx4), no macros, 35,188.8 um2;
+   synthesis 20 min (Yosys 1,041 s of processor time). ``dv/gls/run_gls.py`` on that
+   netlist: after the system reset 0 of the 67 control outputs are X or Z; bring-up, the
+   two-beat write and its read back pass against the reference model (1 write, 1 read, 2 R
+   beats; 3,007.5 ns simulated in 166 s).
+
 ``make gls`` on the RTL of commit 18766e6
    Control outputs known after reset; NUM_CORES=2, run from an export of that commit. PASS.
    ``make netlist``: 232,268 cells, 38,641 flops (all DFFHQx4), 32,102.7 um2; synthesis 18 min.
