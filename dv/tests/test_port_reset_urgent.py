@@ -176,7 +176,19 @@ class FlPortResetUrgentTest(FlBaseTest):
         L2, U2 = self.pair(p, n + 16, ids=(ID_C, ID_D))
         ar = []
         probe = cocotb.start_soon(self.first_ar(p, t_rel, ar))
-        await self.run_bursts([L2, U2])
+        await self.run_bursts([L2, U2], wait=False)
+        bound = ref + REOPEN_MARGIN
+        for _ in range(int(bound) + 1):
+            if ar:
+                break
+            await ClockCycles(self.dut.core_clk, 1)
+        if not ar:
+            raise FlTestFailure(f"{tag}: port took no AR within {bound:.1f} core cycles after "
+                                f"ARESETn rose ({ref:.1f}, its reads without a reset, + "
+                                f"{REOPEN_MARGIN}); {pieces_granted(L)} of {n_l} lines of the "
+                                f"non-urgent read and {pieces_granted(U)} of {n_u} of the urgent "
+                                f"read granted")
+        await self.wait_bursts([L2, U2])
         probe.cancel()
         stop[0] = True
         for t in bg:
@@ -190,11 +202,7 @@ class FlPortResetUrgentTest(FlBaseTest):
                                 f"last line of the reads the reset found")
         reopen = (ar[0] - t_rel) / self.tb.core_ps
         self.logger.info("%s: %d transactions lost; port took its next AR %.1f core cycles after "
-                         "ARESETn rose (bound %.1f)", tag, lost, reopen, ref + REOPEN_MARGIN)
-        if reopen > ref + REOPEN_MARGIN:
-            raise FlTestFailure(f"{tag}: port took its next AR {reopen:.1f} core cycles after "
-                                f"ARESETn rose, above {ref:.1f} (its reads without a reset) + "
-                                f"{REOPEN_MARGIN}")
+                         "ARESETn rose (bound %.1f)", tag, lost, reopen, bound)
         return reopen
 
     async def body(self):
