@@ -16,8 +16,10 @@ quiesced clocks are gated. For each port p in turn:
    page: a quiesced port in its reset hold raises its request for the wake that its reset
    handshake needs, until the Q-channel wakes it),
    QACCEPTn stays low, no QDENY; a read presented after the reset is not taken until QREQn
-   rises; then it is answered; the other ports run random traffic throughout. A QACTIVE low
-   is reported at the end of the test, after every other check.
+   rises; then it is answered; the other ports run random traffic throughout. QACTIVE low
+   later than RELEASE_LAG cycles after ARESETn rises fails at once; QACTIVE low only while
+   ARESETn is low or within RELEASE_LAG cycles after it rises is reported at the end of the
+   test, after every other check (a known deviation of the design).
 3. controller quiesce during a port reset: port p with a long read and writes in flight, its
    posted writes (B taken) just before; ARESETn of port p low, then the controller's QREQn
    low during the reset. Expected (unit page: a quiesce requested during a port reset is
@@ -43,6 +45,9 @@ Q_TIMEOUT = 8000           # PWR0.q_timeout, core cycles
 QACTIVE_WAIT = 12          # core cycles from ARESETn low to QACTIVE of a quiesced port: the
                            # reset synchronizer (2 port clocks), the request register and its
                            # synchronizer into the core clock (1 port, 2 core), QACTIVE
+RELEASE_LAG = 10           # core cycles after ARESETn rises: the port's stop synchronizer (2
+                           # port clocks), the request register and its synchronizer into the
+                           # core clock and QACTIVE, the deviation listed as a known failure
 STOPPED_WAIT = 400         # core cycles the requests wait at a stopped interface
 RESET_HOLD = 80            # port clocks: 16 APB cycles, the slowest clock (integration guide)
 BASE = 0xE00000
@@ -144,6 +149,7 @@ class FlPortResetQuiesceTest(FlBaseTest):
         await ClockCycles(pif.clk, RESET_HOLD)
         self.env.grants.port_reset(p)
         rst.value = 1
+        c_rel = self.now_cycles()
         await ClockCycles(pif.clk, 2)
         pif.hold_reset(False)
         # Nothing presented: only the reset hold asks for the wake.
@@ -160,6 +166,11 @@ class FlPortResetQuiesceTest(FlBaseTest):
             raise FlTestFailure(f"port {p}: read answered while quiesced")
         watch[0] = False
         await wt
+        late = [c for c, a in low if a and c > c_rel + RELEASE_LAG]
+        if late:
+            raise FlTestFailure(f"port {p}: QACTIVE of the quiesced port low in {len(late)} core "
+                                f"cycles from {RELEASE_LAG} cycles after ARESETn rose to the "
+                                f"wake (first at cycle {late[0]}, ARESETn rose at {c_rel})")
         if low:
             in_rst = sum(1 for _, a in low if not a)
             self.deferred.append(f"port {p}: QACTIVE of the quiesced port low in {len(low)} "
