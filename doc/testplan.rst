@@ -359,6 +359,62 @@ test_perf_dma          DMA copy A to B (A written first): reads of one burst siz
                        utilization
 ====================== ============================================================================
 
+States an SoC keeps the controller in: subsystem resets (one port, the core without the ports),
+urgent reads of the ID a port is splitting, a port reset while an urgent burst overtakes, R
+held across low-power requests, resets in a quiesce. Each runs in both configurations with the
+bound checkers on, under the cycle and progress watchdogs.
+
+======================== ==========================================================================
+Test                     Feature
+======================== ==========================================================================
+test_urgent_same_id      a 4 KB (2 KB) non-urgent read of ID A being split, then urgent reads of
+                         ID A (ARURGENT sideband, ARQOS at ARB.urgent_qos, ARB.port_urgent) and of
+                         ID B behind them, and the urgent walk's ID (an urgent read of ID B of 16
+                         lines, a second one of ID B, then one of ID A); required: at least 4
+                         lines of the long read left to grant at the urgent AR of its ID; every
+                         read of ID A granted after the last line of the long read and its R
+                         after RLAST, the second read of the urgent walk's ID after the first, an
+                         urgent read behind an urgent read at the AR FIFO head after it, strict
+                         burst order with the port marked urgent; data by the model; figure: the
+                         urgent read's AR to first R beat
+test_port_reset_urgent   port reset while an urgent read of more lines than the ROB line cap
+                         overtakes a 4 KB (2 KB) non-urgent read of the port (RREADY held, the
+                         cap stopping the grants; or R flowing, the reset at the urgent read's
+                         second grant), other ports random: required state (urgent read partly
+                         granted, both reads with lines left); no response of the port for
+                         either; every line of both granted, all before any read taken after the
+                         reset; next AR taken within the reads' time without a reset + 200
+                         cycles; a non-urgent and an urgent read afterwards; drained read grants
+                         matched per ID (the grant monitor's drain is one queue)
+test_core_reset_alone    core_rst_n and apb_presetn low with every ARESETn high, twice: posted
+                         writes still in the write buffer (required), no transaction outstanding;
+                         requests presented during the reset (VALID held); no READY or VALID at
+                         the ports during the reset, no BVALID/RVALID before STATUS.init_done;
+                         the requests then answered, a posted line reads as initial DRAM data;
+                         PORT_RD_OUT reads taken at once with RREADY low; random traffic after
+test_port_reset_quiesce  CTRL.cg_en; per port: ARESETn pulsed in a controller Q_STOPPED (stays
+                         stopped, every rank in self-refresh, no AR/AW taken, QACTIVE for the
+                         presented requests, answered after the wake); ARESETn pulsed in the
+                         port's own Q_STOPPED (QACTIVE of the port high from 12 cycles after
+                         ARESETn falls until the wake, nothing taken, answered after the wake;
+                         the other ports random); controller quiesce requested during a port
+                         reset with reads and writes open (accepted, never denied, every rank in
+                         self-refresh and every posted write in DRAM at QACCEPTn low)
+test_rready_hold_lp      port 0's RREADY low with PORT_RD_OUT four-line reads open, CTRL.sr_en
+                         (sr_idle 100), tREFI 1600 nCK: every rank enters self-refresh; port 0's
+                         and the controller's quiesce denied (QDENY, QACCEPTn high) and QDENY
+                         falls after QREQn; row-hit traffic of the other ports wakes the ranks and
+                         a REF with a refresh owed is paid while R is held; then R released, data
+                         checked, the controller quiesce accepted, traffic
+test_qch_rmw             whole lines put in DRAM by a quiesce, then partial writes across two ECC
+                         words of each line and, on every other line, a second partial write from
+                         another port to other bytes of those words; the controller's QREQn
+                         falls at the last B with partial lines not yet written (required):
+                         accepted, never denied; a fill RD of every partial line before its WR;
+                         at QACCEPTn low every rank in self-refresh and every line merged in
+                         DRAM; read back after the wake
+======================== ==========================================================================
+
 Measurements
 ~~~~~~~~~~~~
 
@@ -462,6 +518,16 @@ Not covered yet
   two writes of equal data, or a read whose old and new data agree, passes).
 - test_rready_hold runs with the reset values of ROB_CAP0/1 and URGENT_RSV (the registers are
   not in the register file yet).
+- A core reset without the port resets while transactions are outstanding is not tested: the
+  integration guide ("Per-port reset") makes those transactions lost, which AMBA AXI4 does not
+  allow while ARESETn is high, and the bound AXI4 and Q-channel checkers count them as
+  outstanding for ever, so such a test fails at the checkers whatever the design does.
+  test_core_reset_alone resets the core with no transaction outstanding; the reset of the
+  port-domain outstanding counts by the core reset is therefore not checked (a copy in which
+  the core reset does not start the port hold passed it).
+- test_rready_hold_lp requires a REF paid with a refresh owed while R is held, not one at the
+  postponement limit: camera-soc reaches 2 owed of its limit 3; at doorbell-cam the one REF
+  owed after the wake is at the limit of 1.
 
 Status
 ------
@@ -660,3 +726,56 @@ Known issues:
 - Cover points not hit in the full run above (97 of 104 bins hit): fl.refresh.postponed 4..8
   (the highest limit programmed is 3, in test_race_refresh); fl.dram.col_phase 1 and 3 (the
   scheduler put every column command on phase 0 or 2 in these tests).
+
+State tests (``test_urgent_same_id``, ``test_port_reset_urgent``, ``test_core_reset_alone``,
+``test_port_reset_quiesce``, ``test_rready_hold_lp``, ``test_qch_rmw``) on the RTL of commit
+6d75c21, each at its own seed (631, 641, 651, 661, 671, 681; ``dv/run.py -c <config> -t <test>
+--seed <seed>``, one test per simulation), both configurations, on a shared 8-core machine at a
+load of 35 to 53:
+
+- doorbell-cam: five pass, test_port_reset_quiesce fails with its expected message (known
+  failure); camera-soc: the same. With ``--seed 7`` at doorbell-cam: the same.
+- test_urgent_same_id: the long read had 27 to 64 (camera-soc) and 52 to 64 (doorbell-cam) of
+  its 64 lines left to grant at the urgent AR of its ID; that read's AR to first R beat, worst
+  per scenario (sideband, qos, port, walk): 280.0, 274.4, 273.6, 332.0 core cycles (camera-soc)
+  and 404.0, 324.0, 291.2, 421.6 (doorbell-cam): it waits for the long read, as per-ID order
+  requires.
+- test_port_reset_urgent: at the reset 29 and 33 of the urgent read's 48 lines granted with R
+  held (camera-soc; 5 of 24 at doorbell-cam), 2 with R flowing; the port took its next AR 509.6
+  to 592.8 core cycles after ARESETn rose against bounds of 752.3 to 1016.4 (camera-soc), 529.6
+  to 605.6 against 964.1 and 1067.2 (doorbell-cam). Without the per-ID drain matching in the test
+  the grant monitor reports the drained urgent pieces as unexpected ("granted with no piece of
+  that port and ID waiting").
+- test_core_reset_alone: 9 and 18 of 36 (camera-soc), 6 of 12 (doorbell-cam) posted lines not
+  yet in DRAM at the core reset.
+- test_qch_rmw: 8 of 8 partial lines not yet written when QREQn fell, in every round.
+- test_port_reset_quiesce: QACTIVE of a port reset in its own Q_STOPPED is low for the whole
+  ARESETn low time (52 core cycles of an 80-port-cycle reset) and 7 cycles after it, in both
+  configurations (the known failure); high from then until the wake, with or without a request.
+  Its other checks pass.
+
+Planted faults of the state tests (copies, ``dv/run.py --replace``, doorbell-cam, the test's
+seed):
+
+- fl_axi_port_rd_split: the urgent walk takes an urgent AR of the main walk's ID (the ARID
+  compare left out of the pop condition): test_urgent_same_id fails at the split checker's
+  a_id_order; with that assertion also left out (a checker copy), at the grant monitor (a read
+  of ID 1 granted ahead of the long read's next line).
+- fl_axi_port_rd_split: the urgent walk closed whenever ar_allow is low (so by a port reset's
+  flush): test_port_reset_urgent fails ("port took no AR within 964.1 core cycles after ARESETn
+  rose", 6 of 24 urgent lines granted).
+- fl_ddrc: the ports accept requests with CTRL.ctrl_en before init_ready: test_core_reset_alone
+  fails ("responses before STATUS.init_done"). Not caught: fl_axi_port with the core reset not
+  starting the port hold (above, "Not covered yet").
+- fl_axi_port: port_stop synchronized into the port clock only while the port is not held:
+  test_port_reset_quiesce fails with another message than its known failure (QACTIVE low for
+  791 core cycles after ARESETn rose), so the run fails.
+- fl_power: the ROB not empty counted as rank activity: test_rready_hold_lp fails (every rank
+  in self-refresh not seen within 3000 core cycles).
+- fl_power: the controller channel done without every rank in self-refresh: test_qch_rmw fails
+  ("controller quiesce accepted with ranks ['active']"), at its first quiesce (the whole-line
+  set-up of round 0). Not caught by it: the controller's drain condition without the write
+  queue and write buffer (fl_power), the power manager's rank_pend without the write queue
+  (fl_ddrc), and both together: the accepted quiesce still found every partial line merged in
+  DRAM (another condition keeps the self-refresh entry behind the queued writes; not
+  localized).

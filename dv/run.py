@@ -154,6 +154,14 @@ KNOWN_FAIL = {
         ("four streams in the same four banks: the read queue holds about 3.5 lines of a stream "
          "per bank when its row opens, and tRC per row visit bounds read utilization near 0.65",
          r"FlTestFailure: DFI read-data utilization 0\.\d+ below the target 0\.85"),
+    ("test_port_reset_quiesce", "camera-soc"):
+        ("port reset in the port's Q_STOPPED: its QACTIVE is low while ARESETn is low and a few "
+         "cycles after (the port's synchronized stop is reset with the port)",
+         r"FlTestFailure: QACTIVE not held until the wake: port \d+: QACTIVE of the quiesced port"),
+    ("test_port_reset_quiesce", "doorbell-cam"):
+        ("port reset in the port's Q_STOPPED: its QACTIVE is low while ARESETn is low and a few "
+         "cycles after (the port's synchronized stop is reset with the port)",
+         r"FlTestFailure: QACTIVE not held until the wake: port \d+: QACTIVE of the quiesced port"),
 }
 MODEL_TESTS = ["dv/tests/test_model_ddr4.py", "dv/tests/test_model_secded.py",
                "dv/tests/test_model_ref.py", "dv/tests/test_model_fgr.py",
