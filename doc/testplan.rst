@@ -734,7 +734,7 @@ State tests (``test_urgent_same_id``, ``test_port_reset_urgent``, ``test_core_re
 load of 35 to 53:
 
 - doorbell-cam: five pass, test_port_reset_quiesce fails with its expected message (known
-  failure); camera-soc: the same. With ``--seed 7`` at doorbell-cam: the same.
+  failure); camera-soc: the same. With ``--seed 7`` in both configurations: the same.
 - test_urgent_same_id: the long read had 27 to 64 (camera-soc) and 52 to 64 (doorbell-cam) of
   its 64 lines left to grant at the urgent AR of its ID; that read's AR to first R beat, worst
   per scenario (sideband, qos, port, walk): 280.0, 274.4, 273.6, 332.0 core cycles (camera-soc)
