@@ -751,8 +751,13 @@ load of 35 to 53:
 - test_qch_rmw: 8 of 8 partial lines not yet written when QREQn fell, in every round.
 - test_port_reset_quiesce: QACTIVE of a port reset in its own Q_STOPPED is low for the whole
   ARESETn low time (52 core cycles of an 80-port-cycle reset) and 7 cycles after it, in both
-  configurations (the known failure); high from then until the wake, with or without a request.
-  Its other checks pass.
+  configurations (then a known failure); high from then until the wake, with or without a
+  request. Its other checks passed. The port's stop synchronizer was reset with the port
+  reset, so its wake request fell with ARESETn; it is now reset by the core reset only
+  (``fl_axi_port``), and the test passes at doorbell-cam (``dv/run.py -c doorbell_cam -t
+  test_port_reset_quiesce,...``, with test_port_reset, test_port_reset_urgent,
+  test_core_reset_alone, test_port_hold, test_reset_traffic, test_qchannel, test_qch_tied_low,
+  test_mut_quiesce_cg all passing); camera-soc runs in the suite.
 
 Planted faults of the state tests (copies, ``dv/run.py --replace``, doorbell-cam, the test's
 seed):

@@ -127,6 +127,15 @@ TESTS = [
     ("test_urgent_hol", 381, CONFIGS),
     # AMBA Q-channel device reset rule of the bound Q-channel checker.
     ("test_qch_reset_rule", 491, CONFIGS),
+    # States the product lives in: an urgent read of the ID being split, a port reset while an
+    # urgent read overtakes, the core reset alone, a port reset in a quiesce, RREADY held low
+    # across low-power entry, a controller quiesce with partial lines in the write buffer.
+    ("test_urgent_same_id", 631, CONFIGS),
+    ("test_port_reset_urgent", 641, CONFIGS),
+    ("test_core_reset_alone", 651, CONFIGS),
+    ("test_port_reset_quiesce", 661, CONFIGS),
+    ("test_rready_hold_lp", 671, CONFIGS),
+    ("test_qch_rmw", 681, CONFIGS),
 ]
 # The statement of work's performance measurements (make bench).
 BENCH = ["test_latency", "test_wbuf_perf", "test_bandwidth", "test_perf_seq",
@@ -154,14 +163,6 @@ KNOWN_FAIL = {
         ("four streams in the same four banks: the read queue holds about 3.5 lines of a stream "
          "per bank when its row opens, and tRC per row visit bounds read utilization near 0.65",
          r"FlTestFailure: DFI read-data utilization 0\.\d+ below the target 0\.85"),
-    ("test_port_reset_quiesce", "camera-soc"):
-        ("port reset in the port's Q_STOPPED: its QACTIVE is low while ARESETn is low and a few "
-         "cycles after (the port's synchronized stop is reset with the port)",
-         r"FlTestFailure: QACTIVE not held until the wake: port \d+: QACTIVE of the quiesced port"),
-    ("test_port_reset_quiesce", "doorbell-cam"):
-        ("port reset in the port's Q_STOPPED: its QACTIVE is low while ARESETn is low and a few "
-         "cycles after (the port's synchronized stop is reset with the port)",
-         r"FlTestFailure: QACTIVE not held until the wake: port \d+: QACTIVE of the quiesced port"),
 }
 MODEL_TESTS = ["dv/tests/test_model_ddr4.py", "dv/tests/test_model_secded.py",
                "dv/tests/test_model_ref.py", "dv/tests/test_model_fgr.py",

@@ -182,6 +182,9 @@ module fl_axi_port #(
     );
 
     // ------------------------------------------------------------------ stop (port domain)
+    // The stop synchronizer is reset by the core reset only: port_stop is a core-domain level
+    // that a port reset does not change, and a stopped port in its reset hold must keep its
+    // wake request (s_axi_req_pend) up through ARESETn low, not drop it until the hold.
     wire stop;
     reg  req_pend_reg;
 
@@ -190,7 +193,7 @@ module fl_axi_port #(
         .STAGES(2)
     ) u_stop_sync (
         .clk   (s_axi_aclk),
-        .rst   (s_rst),
+        .rst   (s_axi_core_rst),
         .d     (port_stop),
         .q     (stop)
     );
