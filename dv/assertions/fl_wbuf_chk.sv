@@ -8,6 +8,7 @@
 //   only so;
 // - a drain request in c answers in c + 2 (drain_rsp_valid; a drain never waits);
 // - no WR (drain request) of a line in the cycle after wb_need_fill of that line was high.
+/* verilator lint_off PROCASSINIT */
 module fl_wbuf_chk #(
     parameter integer WB_LINES = 32,
     parameter integer ROB_W    = 6
@@ -29,6 +30,12 @@ module fl_wbuf_chk #(
     input wire                        fwd_valid,
     input wire [           ROB_W-1:0] fwd_rob_idx
 );
+
+    // Checked from the first reset on: the state before it is arbitrary (a unit testbench may
+    // start without reset); rst_seen starts from its declaration value (simulation only).
+    logic rst_seen = 1'b0;
+    always @(posedge clk) rst_seen <= rst_seen || rst;
+    wire  chk_off = rst || !rst_seen;
 
     reg  [WB_LINES-1:0] taken;
     reg  [WB_LINES-1:0] need_prev;
@@ -57,38 +64,39 @@ module fl_wbuf_chk #(
     end
 
     a_alloc_free :
-    assert property (@(posedge clk) disable iff (rst) wao_valid |-> !taken[wao_line])
+    assert property (@(posedge clk) disable iff (chk_off) wao_valid |-> !taken[wao_line])
     else $error("fl_wbuf_chk: allocation into line %0d, which is taken", wao_line);
 
     a_free_taken :
-    assert property (@(posedge clk) disable iff (rst) (line_free & ~taken_now) == '0)
+    assert property (@(posedge clk) disable iff (chk_off) (line_free & ~taken_now) == '0)
     else $error("fl_wbuf_chk: line_free %b of lines not taken", line_free & ~taken_now);
 
     a_drain_taken :
-    assert property (@(posedge clk) disable iff (rst) drain_req_valid |-> taken[drain_req_line])
+    assert property (@(posedge clk) disable iff (chk_off) drain_req_valid |-> taken[drain_req_line])
     else $error("fl_wbuf_chk: drain of line %0d, which is not taken", drain_req_line);
 
     a_fwd_taken :
-    assert property (@(posedge clk) disable iff (rst) fwd_take |-> taken[fwd_req_line])
+    assert property (@(posedge clk) disable iff (chk_off) fwd_take |-> taken[fwd_req_line])
     else $error("fl_wbuf_chk: forward from line %0d, which is not taken", fwd_req_line);
 
     a_fwd_credit :
-    assert property (@(posedge clk) disable iff (rst) fwd_req_ready |-> fwd_credit)
+    assert property (@(posedge clk) disable iff (chk_off) fwd_req_ready |-> fwd_credit)
     else $error("fl_wbuf_chk: fwd_req_ready without fwd_credit");
 
     a_fwd_latency :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (chk_off)
         fwd_valid == fwd_pipe[1] && (!fwd_valid || fwd_rob_idx == fwd_rob_p2))
     else $error("fl_wbuf_chk: forward answer not two cycles after its acceptance");
 
     a_drain_latency :
-    assert property (@(posedge clk) disable iff (rst) drain_rsp_valid == drain_pipe[1])
+    assert property (@(posedge clk) disable iff (chk_off) drain_rsp_valid == drain_pipe[1])
     else $error("fl_wbuf_chk: drain answer not two cycles after its request");
 
     a_wr_not_fill :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (chk_off)
         drain_req_valid |-> !need_prev[drain_req_line])
     else $error("fl_wbuf_chk: WR of line %0d in the cycle after its wb_need_fill",
                 drain_req_line);
 
 endmodule
+/* verilator lint_on PROCASSINIT */
