@@ -523,15 +523,96 @@ fl_dfi_cmd: CKE never rises on PDX/SRX      fl_dfi_chk s_cmd_cke_low; with that 
                                             assertion removed from a checker    (doorbell-cam)
                                             copy, s_lp_only_exit (and the
                                             device model)
+fl_wbuf_data: forward answer one cycle      fl_wbuf_chk a_fwd_latency           test_race_drain,
+early (``fwd_valid_reg <= fwd_go``)                                             test_wbuf_perf
+                                                                                (doorbell-cam)
+fl_wbuf_data: drain answer one cycle early  fl_wbuf_chk a_drain_latency         test_smoke
+(``drain_rsp_valid_reg`` loaded                                                 (doorbell-cam)
+from ``drain_req_valid``)
+fl_wbuf_ctrl: ``line_end`` without          fl_wbuf_chk a_free_taken (a line    test_smoke
+``valid_reg`` (a drained line offered free  freed again after its free)         (doorbell-cam)
+again)
+fl_wbuf_data: pool write not held by a      fl_wbuf_data_chk a_raw_write1       test_race_drain,
+drain read of its line (drain term of                                           test_race_rmw,
+``wr_block`` dropped)                                                           test_strobes
+                                                                                (doorbell-cam)
+fl_wbuf_data: pool write not held by a      fl_wbuf_data_chk a_raw_write0       test_race_rmw;
+forward read of its line (forward term of   (test_race_rmw), a_raw_write1       test_strobes
+``wr_block`` dropped)                       (test_strobes); test_race_drain     (doorbell-cam)
+                                            passes
+fl_rdq: entry 0 always offered as free      fl_rdq_chk a_alloc_free             test_smoke,
+(free pick's ``req`` ``~busy_reg | 1``)                                         test_random
+                                                                                (doorbell-cam)
+fl_rdq: forward entries offered to the      fl_rdq_chk a_issue_held             test_race_drain
+scheduler (``dram_valid = busy_reg``)       (test_wbuf_perf passes)             (doorbell-cam)
+fl_rdq: forward request with the ROB index  fl_rdq_chk a_fwd_entry              test_race_drain
+of the piece allocated now                  (test_wbuf_perf passes)             (doorbell-cam)
+(``fwd_rob_reg <= in_rob_idx``)
+fl_rdq: forward request before its line is  fl_rdq_chk a_fwd_line_ok            test_race_rmw,
+ready (``ent_line_ok`` left out of          (test_race_drain, test_wbuf_perf,   test_strobes
+``fwd_ready``)                              test_random pass)                   (doorbell-cam)
+fl_wrq: write-after-write never recorded    fl_wrq_chk a_waw (a fill before the test_race_rmw
+(``waw_set = 0``)                           older entry's WR; test_race_drain,  (doorbell-cam)
+                                            test_random, test_strobes pass)
+fl_bank: REF allowed to a rank in           fl_bank_lp_chk a_no_rank_cmd_lp at  test_power
+power-down or self-refresh (``ref_ok``      the first power-down                (doorbell-cam,
+without ``!in_lp``)                                                             camera-soc)
+fl_bank: SRE allowed in power-down          fl_bank_lp_chk a_no_sre_in_pd at    test_power
+(``sr_ok`` without ``!rk_in_pd_next``)      the first power-down                (doorbell-cam)
+fl_arb_admit: cap one above the programmed  fl_arb_admit_chk a_cap_grant        test_rready_hold
+value (``cap + 1``)                         (requester 0)                       (doorbell-cam)
+fl_arb_admit: ROB reserve compare with      fl_arb_admit_chk a_rob_rsv          test_bursts
+``>=``                                      (test_rready_hold, test_random      (doorbell-cam)
+                                            pass)
+fl_arb_admit: read-queue reserve left out   fl_arb_admit_chk a_rdq_rsv          test_rready_hold,
+of the admission                                                                test_random,
+                                                                                test_bursts
+                                                                                (doorbell-cam)
+test_qchannel copy: port 0's QREQn raised   fl_qch_chk m_req_rise               test_qchannel
+20 cycles after the request, before QDENY                                       (doorbell-cam)
+test_qchannel copy: port 0's QREQn lowered  fl_qch_chk m_req_fall               test_qchannel
+again one cycle after its rise in Q_DENIED                                      (doorbell-cam)
+fl_sched: the row command on the column     device model: RD to a closed bank   test_random
+command's phase when both issue             (the DFI command unit dropped the   (doorbell-cam)
+                                            ACT); test_smoke passes
+fl_dfi_cmd: the row command's chip select   fl_dfi_chk s_row_col_phase (two     test_random
+also low on the phase of a column command   chip selects low with a RD or WR;   (camera-soc)
+of the same cycle                           test_smoke passes)
 =========================================== =================================== ==============
 
-Two planted faults were not caught by test_power at doorbell-cam: the scheduler's rank_block
-input tied low (fl_ddrc copy), and REF allowed to a rank in power-down or self-refresh
-(fl_bank copy, ``ref_ok`` without ``!in_lp``): the design kept commands away from those ranks
-by other means in that test (not analysed further). s_row_col_phase has not been shown failing
-by a planted fault: the DFI command unit gives the column command its phase and drops a row
-command on the same phase, so at one rank such a fault shows as a missing command (device
-model), and a camera-soc fault run was not made.
+How the faults of the rows from ``fl_wbuf_data: forward answer`` on were applied: the first
+five by ``dv/run.py --replace`` (one build each); the others in one copy of the tree in
+build/, each behind its own ``$test$plusargs`` switch of that copy (one build per
+configuration, one fault switched on per run; the copy's ``dv/run.py`` passes the switch); the
+Q-channel faults in copies of the test with the unchanged build. The same copy with no switch
+on passed test_power and test_race_rmw (doorbell-cam) and test_random (camera-soc).
+After the last checker change of this list (``fl_wbuf_chk`` and ``fl_wbuf_data_chk`` checked
+from the first reset on), on the RTL of commit 6d75c21: ``dv/run.py -c doorbell_cam -j 2
+--no-model-tests`` passed 71 tests, 0 failed, 1 known failure (test_perf_dma, with its expected
+message), 1368 s at a load of 30 to 50; camera-soc was not run with that change.
+
+s_row_col_phase sees a column and a row-slot command on one phase only as two chip selects
+low (two ranks) or a CKE change on the column command's phase: the DFI command unit gives the
+column command its phase and drops a row command named for the same phase. So the scheduler
+fault of the table (row command on the column command's phase) shows as the dropped ACT
+(device model, doorbell-cam), and the property fails on a fault of the DFI command unit that
+puts the row command's chip select on the column phase (camera-soc, table).
+
+The two faults that test_power at doorbell-cam did not catch: REF allowed to a rank in
+power-down or self-refresh (``fl_bank``, ``ref_ok`` without ``!in_lp``) now fails
+``fl_bank_lp_chk`` ``a_no_rank_cmd_lp`` (table). No REF reaches the bus because the scheduler
+starts no refresh of a rank that the power manager blocks (``fl_sched_maint``: ``ref_go`` needs
+``!rank_block``). The scheduler's rank_block input tied low (``fl_ddrc``) still passes
+test_power in both configurations: the bank machines' flags keep every command from a rank in
+power-down or self-refresh (``!in_lp``), which is the rule ``fl_bank_lp_chk`` checks; no bound
+checker sees rank_block itself. Both faults together, with ``a_no_rank_cmd_lp`` switched off in
+a checker copy: test_power passes at doorbell-cam, where a probe bound into ``fl_sched_maint``
+in the copy saw the refresh request with the faulty REF flag in 24 cycles and the REF candidate
+in 16 while rank 0 was in power-down or self-refresh at the bus, and no REF reached the bus:
+in power-down the owed refresh also makes the power manager ask for PDX (maint_due), and the
+row pick takes the power request before maintenance (``fl_sched_rowpick``), so the REF
+follows the PDX. At camera-soc the same pair fails test_power: rank 1 gets a REF in power-down
+(device model; ``fl_dfi_chk`` ``s_cmd_cke_low`` and ``s_lp_only_exit``).
 
 Bank machines' low-power state rule (``fl_bank_lp_chk``, bound into ``fl_bank`` by
 ``fl_ctrl_bind``): with each rank's power-down and self-refresh state kept from the command bus
@@ -542,7 +623,7 @@ manager's rank stop keeps the scheduler from issuing the command, so no DRAM-sid
 timing checker that allows it. Shown failing on the mutation table's m23 (``fl_bank_rank``, the
 power-down flag held for the PDE cycle only; ``dv/mutants/run.py m23``, test_mut_pd_exit at
 doorbell-cam: ``a_no_bank_cmd_lp`` at the first power-down). ``a_no_rank_cmd_lp`` and
-``a_no_sre_in_pd`` were not shown failing by a planted fault of their own.
+``a_no_sre_in_pd`` fail on the two ``fl_bank`` faults of the table (test_power, doorbell-cam).
 
 Q-channel checker on the pins (``fl_qch_chk``): planted faults in copies of ``fl_power_qch.v``
 (``dv/run.py --replace``, doorbell-cam, test_qchannel and test_race_quiesce unless named), each
@@ -552,22 +633,40 @@ low (``s_deny_fall``); QACTIVE tied low (``s_active_busy``); QACCEPTn rises in Q
 activity (``s_accept_rise``); a request taken with QREQn high when idle (``s_accept_fall``);
 QDENY raised at the end of Q_EXIT (``s_deny_rise``); QACCEPTn low in reset, then Q_RUN with
 QREQn low (``r_reset_exit``, test_qch_reset_rule, with the proof checkers left out of that
-build). The unchanged RTL fails ``r_reset_low`` in test_qch_reset_rule (a known failure). The
-controller rules (``m_*``) were not shown failing.
+build). The controller rules fail on faults in copies of the testbench's Q-channel driver in
+test_qchannel (``m_req_rise``, ``m_req_fall``; table). test_qch_reset_rule passes on the RTL of
+the table (doorbell-cam), also with the plusarg ``+fl_qch_reset_rule``, which alone switches on
+``fl_power_qch_chk`` ``r_reset_low`` and ``r_reset_exit``: ``dv/run.py`` passes no such plusarg,
+so no regression run checks those two (the pin checker's ``r_*`` rules are always on).
 
 Queue and write-buffer checkers (``fl_queue_bind``): planted faults in copies (doorbell-cam,
 test_smoke, test_race_drain, test_race_rmw, test_strobes): ``fl_wrq`` write-after-read
-dependency never recorded (``fl_wrq_chk`` ``a_war``); ``fl_wbuf_pool`` a write always creating
-a new entry (``a_one_entry_per_line``); ``fl_wbuf_data`` read-modify-write read in bank 0
-without waiting for a drain or forward read there (``a_bank0_one``); ``fl_rdq`` forward
-request register reloaded without fwd_req_ready (``a_fwd_hold``); ``fl_wbuf_ctrl`` read check
-never forwarding (``fl_wrq_chk`` ``a_raw``: a DRAM read allocated while a write to its line
-waits); ``fl_wbuf_ctrl`` line 0 always offered as free (``fl_wrq_chk`` ``a_alloc_free``, the
-write queue's entry being the line); ``fl_wrq`` q_fill tied low (``fl_wbuf_chk``
-``a_wr_not_fill``). Not shown failing by a fault: the forward and drain latency, forward
-credit, line-free and RAW pool-write properties of ``fl_wbuf_chk`` and ``fl_wbuf_data_chk``,
-``fl_rdq_chk`` ``a_alloc_free``, ``a_issue_held``, ``a_fwd_entry`` and ``a_fwd_line_ok``,
-``fl_wrq_chk`` ``a_waw``.
+dependency never recorded (``fl_wrq_chk`` ``a_war``); ``fl_wbuf_pool`` a write always creating a
+new entry (``a_one_entry_per_line``); ``fl_wbuf_data`` read-modify-write read in bank 0 without
+waiting for a drain or forward read there (``a_bank0_one``); ``fl_rdq`` forward request register
+reloaded without fwd_req_ready (``a_fwd_hold``); ``fl_wbuf_ctrl`` read check never forwarding
+(``fl_wrq_chk`` ``a_raw``: a DRAM read allocated while a write to its line waits);
+``fl_wbuf_ctrl`` line 0 always offered as free (``fl_wrq_chk`` ``a_alloc_free``, the write
+queue's entry being the line); ``fl_wrq`` q_fill tied low (``fl_wbuf_chk`` ``a_wr_not_fill``);
+and the faults of the table for the forward and drain latency, line-free and RAW pool-write
+properties, ``fl_rdq_chk`` ``a_alloc_free``, ``a_issue_held``, ``a_fwd_entry``,
+``a_fwd_line_ok`` and ``fl_wrq_chk`` ``a_waw``. Not shown failing in the top-level testbench:
+``fl_wbuf_chk`` ``a_fwd_credit``. With fwd_req_ready independent of fwd_credit (``fl_wbuf_data``
+copy) test_smoke, test_race_drain, test_wbuf_perf, test_random, test_fill_wait and test_bursts
+pass at doorbell-cam, and test_random, test_race_drain, test_race_rmw, test_race_refresh,
+test_perf_adaptive and test_bursts at camera-soc: the ROB's forward credit (its forward FIFO
+holding at most FWD_DEPTH - FWD_LAT - 1 = 3 entries) never falls in them. It falls only with
+four forwards waiting in that FIFO, which empties in every cycle without DRAM read data for the
+ROB's RAM write port (or by the bypass to a requester): forwards must arrive while read data
+comes back to back, a DRAM read stream on one port with forward hits on another; no top-level
+test makes that traffic (test_wbuf_perf would need a phase of it: sequential row-hit reads on
+one port while another port reads lines it has just written). The write buffer unit testbench
+drives fwd_credit low at random: with ``fl_wbuf_chk`` and ``fl_wbuf_data_chk`` bound there in a
+private copy of its bind file, the unchanged buffer passes its five tests at doorbell-cam, and
+with the fault test_wbuf_forward, test_wbuf_hazard and test_wbuf_random fail ``a_fwd_credit``.
+The unit testbench's own bind file (``dv/units/wbuf/fl_wbuf_tb_bind.sv``) does not bind these
+two checkers; they are checked from the first reset on, as ``fl_wbuf_land_chk`` is, so that it
+can.
 
 Proofs of ``fl_power_qch`` and ``fl_arb_admit`` (``dv/formal``): planted faults in copies, run
 through the same harness, each failing its property: for ``fl_power_qch`` QACCEPTn falling
@@ -578,7 +677,12 @@ Q_EXIT (``a_deny_rise``), stop low in Q_EXIT (``a_stopped``); for ``fl_arb_admit
 steps) the cap compare one too high and a cap of 0 read as 2 (``a_cap``), the ROB reserve
 compare with ``>=`` (``a_rob_rsv``), the read-queue reserve left out of the admission
 (``a_rdq_rsv``). In simulation, ``fl_power_qch_chk`` ``a_stopped`` fired on the reset fault
-above; ``fl_arb_admit_chk`` was not shown failing in simulation.
+above. In simulation ``fl_arb_admit_chk`` ``a_cap_grant``, ``a_rob_rsv`` and ``a_rdq_rsv``
+fail on the cap one too high, the ROB reserve compare with ``>=`` and the read-queue reserve
+left out, in ``fl_arb_admit`` copies (table, doorbell-cam). ``a_cap`` (a requester holding more
+than its cap) was not seen failing: the count rises only at a grant, so a requester goes above
+its cap only by a grant at its cap, which fails ``a_cap_grant`` in that cycle and stops the
+simulation before ``a_cap`` could fail in the next.
 
 Earlier run of ``python dv/run.py --configs camera_soc doorbell_cam --build-root build/dv2`` on the RTL
 of 2026-12-19 02:03 (commit 8bd5746 plus the working tree) on a shared 8-core machine at a
