@@ -589,7 +589,9 @@ on passed test_power and test_race_rmw (doorbell-cam) and test_random (camera-so
 After the last checker change of this list (``fl_wbuf_chk`` and ``fl_wbuf_data_chk`` checked
 from the first reset on), on the RTL of commit 6d75c21: ``dv/run.py -c doorbell_cam -j 2
 --no-model-tests`` passed 71 tests, 0 failed, 1 known failure (test_perf_dma, with its expected
-message), 1368 s at a load of 30 to 50; camera-soc was not run with that change.
+message), 1368 s at a load of 30 to 50; at camera-soc test_smoke, test_race_drain,
+test_race_rmw, test_wbuf_perf, test_random and test_strobes passed (the rest of the camera-soc
+list was not run with that change).
 
 s_row_col_phase sees a column and a row-slot command on one phase only as two chip selects
 low (two ranks) or a CKE change on the column command's phase: the DFI command unit gives the
