@@ -10,9 +10,16 @@ domain through ``fl_cdc_handshake`` and the answer back through a second one. Be
 registers are core-domain flops, every configuration output is a plain register: no
 configuration bit crosses a clock domain on its own.
 
-Files: ``rtl/regs/fl_regs.v`` (decode, storage, timing set, interrupts), ``fl_regs_map.v``
-(address-map shadow and active sets, check, apply), ``fl_regs_stat.v`` (performance counters,
-ECC logs), ``fl_regs_ecc_log.v`` (one ECC log), ``fl_apb_cdc.v`` (APB crossing).
+Files: ``rtl/regs/fl_regs.v`` (APB crossing instance, decode of the blocks, refusal, read
+mux and answer, ID, HW_CFG, STATUS, REF_STATUS), ``fl_regs_ctrl.v`` (control registers CTRL to
+URGENT_RSV, ECC_INJ, INIT_SEQ and APPLY_SEQ, their configuration outputs), ``fl_regs_irq.v``
+(IRQ_RAW, IRQ_EN, IRQ_STATUS, the sticky STATUS bits, irq), ``fl_regs_map.v`` (address-map
+shadow and active sets, check, apply), ``fl_regs_timing.v`` (shadow and active timing sets,
+check, apply), ``fl_regs_fsp.v`` (second timing set, frequency change registers),
+``fl_regs_bw.v`` (bandwidth regulator registers), ``fl_regs_stat.v`` (performance counters,
+ECC counters and logs), ``fl_regs_ecc_log.v`` (one ECC log), ``fl_apb_cdc.v`` (APB crossing).
+Each block decodes its own offsets and returns dec_rw, dec_ro and its read word; ``fl_regs``
+ORs the decodes, refuses the access and registers the answer.
 The register description ``fl_ddrc_regs.rdl`` (SystemRDL) is the machine-readable register map:
 ``make regs`` (``fl_ddrc_regs_gen.py``) generates the C header, the IP-XACT component
 ``fl_ddrc_regs.xml`` and the register tables of ``doc/registers.rst`` from it, and

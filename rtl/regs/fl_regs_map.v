@@ -13,7 +13,8 @@
 // apply succeeds. map_err is also high while the shadow set is not legal.
 // Latency: the legality check is registered (the shadow set changes only by an APB write, one
 // access at a time, never in the cycle of an apply); an apply takes effect at the end of its
-// cycle. Handshakes: none.
+// cycle. The block decodes its offsets (dec_rw) and returns the read word of the access
+// (combinational). Handshakes: none.
 module fl_regs_map #(
     parameter integer LADDR_W   = 34,
     parameter integer MAP_W     = 28,
@@ -28,16 +29,16 @@ module fl_regs_map #(
     input  wire                 clk,
     input  wire                 rst,
     // ---------------------------------------------------------------- register access
-    input  wire                 map_wr,             // write to the shadow register map_sel
-    input  wire [          1:0] map_sel,            // 0 MAP0, 1 MAP1, 2 MAP_LIMIT, 3 MAP2
-    input  wire [         31:0] map_wdata,
-    input  wire [         31:0] map_wmask,          // byte strobes as a bit mask
+    input  wire [         11:0] reg_addr,
+    input  wire                 reg_wr,             // accepted write at reg_addr
+    input  wire [         31:0] reg_wdata,
+    input  wire [         31:0] reg_wmask,          // byte strobes as a bit mask
     input  wire                 map_apply_req,      // pulse: CTRL.map_apply written
     input  wire                 init_req,           // pulse: CTRL.init_start before init
     input  wire                 init_done,
     input  wire                 map_idle,           // nothing outstanding in the controller
-    output wire [       4*32-1:0] map_shadow_words, // MAP0, MAP1, MAP_LIMIT, MAP2
-    output wire [       4*32-1:0] map_active_words,
+    output wire                 dec_rw,             // reg_addr is a register here
+    output reg  [         31:0] rdata,
     output wire                 map_err,            // STATUS.map_err
     output wire                 map_refused,        // pulse: IRQ_RAW.map_err
     // ---------------------------------------------------------------- active map
@@ -53,6 +54,13 @@ module fl_regs_map #(
     output wire [          3:0] cfg_map_col_w       // column address bits used
 );
 
+    // MAP0, MAP1, MAP_LIMIT, MAP2 at their offsets write the shadow set and read the active
+    // set; the window at 0x060 reads and writes the shadow set.
+    localparam [11:0] A_MAP0 = 12'h020;
+    localparam [11:0] A_MAP1 = 12'h024;
+    localparam [11:0] A_MAP_LIMIT = 12'h028;
+    localparam [11:0] A_MAP2 = 12'h048;
+    localparam [11:0] A_MAP_SH = 12'h060;  // 4 words: shadow MAP0, MAP1, MAP_LIMIT, MAP2
     localparam integer NREG = 4;
     localparam integer R_MAP0 = 0;
     localparam integer R_MAP1 = 1;
@@ -114,6 +122,23 @@ module fl_regs_map #(
         end
     endfunction
 
+    // ------------------------------------------------------------------ decode
+    wire       in_map_sh  = reg_addr[11:4] == A_MAP_SH[11:4];
+    wire       map_legacy = (reg_addr == A_MAP0) || (reg_addr == A_MAP1)
+                            || (reg_addr == A_MAP_LIMIT) || (reg_addr == A_MAP2);
+    wire       map_wr     = reg_wr && (map_legacy || in_map_sh);
+    reg  [1:0] map_sel;     // 0 MAP0, 1 MAP1, 2 MAP_LIMIT, 3 MAP2
+    always @* begin
+        case (reg_addr)
+            A_MAP0:      map_sel = 2'd0;
+            A_MAP1:      map_sel = 2'd1;
+            A_MAP_LIMIT: map_sel = 2'd2;
+            A_MAP2:      map_sel = 2'd3;
+            default:     map_sel = reg_addr[3:2];
+        endcase
+    end
+    assign dec_rw = map_legacy || in_map_sh;
+
     // ------------------------------------------------------------------ storage
     reg [31:0] shadow_reg[0:NREG-1];
     reg [31:0] active_reg[0:NREG-1];
@@ -133,7 +158,7 @@ module fl_regs_map #(
                 if (rst) begin
                     shadow_reg[gr] <= reg_reset(gr);
                 end else if (map_wr && map_sel == SEL) begin
-                    shadow_reg[gr] <= (shadow_reg[gr] & ~map_wmask) | (map_wdata & map_wmask);
+                    shadow_reg[gr] <= (shadow_reg[gr] & ~reg_wmask) | (reg_wdata & reg_wmask);
                 end
             end
 
@@ -145,8 +170,6 @@ module fl_regs_map #(
                 end
             end
 
-            assign map_shadow_words[gr*32+:32] = shadow_reg[gr];
-            assign map_active_words[gr*32+:32] = active_reg[gr];
         end
     endgenerate
 
@@ -200,6 +223,17 @@ module fl_regs_map #(
             refused_reg <= 1'b0;
         end else if (map_fail) begin
             refused_reg <= 1'b1;
+        end
+    end
+
+    // ------------------------------------------------------------------ read data
+    always @* begin
+        if (in_map_sh) begin
+            rdata = shadow_reg[map_sel];
+        end else if (map_legacy) begin
+            rdata = active_reg[map_sel];
+        end else begin
+            rdata = 32'd0;
         end
     end
 

@@ -6,7 +6,8 @@
 // and sets the overflow flag if the previous one was not cleared), each with row, column,
 // bank and syndrome; ECC_ADDR/ECC_SYND show the uncorrectable log if valid, else the other.
 // Latency: an event is counted in the cycle after its pulse; a snapshot is visible to the next
-// register read. Handshakes: none (pulses and levels).
+// register read; the read word of the access (ECC_*, PERF_*) is combinational.
+// Handshakes: none (pulses and levels).
 module fl_regs_stat #(
     parameter integer BANK_W = 5,
     parameter integer ROW_W  = 16,
@@ -14,9 +15,19 @@ module fl_regs_stat #(
 ) (
     input  wire              clk,
     input  wire              rst,
-    // control from the register decode
-    input  wire              perf_snapshot,
-    input  wire              perf_clear,
+    // register access
+    input  wire [11:0]       reg_addr,
+    input  wire              reg_wr,          // accepted write at reg_addr
+    /* verilator lint_off UNUSEDSIGNAL */
+    // PERF_CTRL has two bits (snapshot, clear) in byte 0: the rest of the word is not used.
+    input  wire [31:0]       reg_wdata,
+    input  wire [31:0]       reg_wmask,       // byte strobes as a bit mask
+    /* verilator lint_on UNUSEDSIGNAL */
+    output reg               dec_rw,          // reg_addr is PERF_CTRL
+    output reg               dec_ro,          // reg_addr is a counter or log register here
+    output reg  [31:0]       rdata,
+    output wire              perf_clear,      // PERF_CTRL.clear written
+    // clears from IRQ_RAW writes (fl_regs_irq)
     input  wire              ce_clear,
     input  wire              ue_clear,
     input  wire              poison_clear,
@@ -32,17 +43,17 @@ module fl_regs_stat #(
     input  wire [ROW_W-1:0]  ecc_ev_row,
     input  wire [COL_W-1:0]  ecc_ev_col,
     input  wire [7:0]        ecc_ev_syndrome,
-    input  wire              wb_poison_ev,
-    // read values
-    output wire [32*6-1:0]   perf_snap,       // CYCLES, RD_LINES, WR_LINES, HITS, MISSES, REFS
-    output reg  [31:0]       ecc_ce_cnt_reg,
-    output reg  [31:0]       ecc_ue_cnt_reg,
-    output wire [31:0]       ecc_addr_word,
-    output wire [8:0]        ecc_synd_word,
-    output wire [32*6-1:0]   ecc_log,         // UE_ROW, UE_LOC, UE_SYND, CE_ROW, CE_LOC, CE_SYND
-    output reg  [31:0]       poison_cnt_reg
+    input  wire              wb_poison_ev
 );
 
+    localparam [11:0] A_ECC_CE = 12'h210;
+    localparam [11:0] A_ECC_UE = 12'h214;
+    localparam [11:0] A_ECC_ADDR = 12'h218;
+    localparam [11:0] A_ECC_SYND = 12'h21C;
+    localparam [11:0] A_POISON = 12'h220;
+    localparam [11:0] A_ECC_LOG = 12'h224;  // 6 words: UE_ROW, UE_LOC, UE_SYND, CE_ROW, ..
+    localparam [11:0] A_PERF_CTRL = 12'h280;
+    localparam [11:0] A_PERF_BASE = 12'h284;  // 6 words
     localparam integer NCNT = 6;
     localparam integer CNT_CYCLES = 0;
     localparam integer CNT_RD = 1;
@@ -61,6 +72,36 @@ module fl_regs_stat #(
 
     reg [31:0] cnt_reg  [0:NCNT-1];
     reg [31:0] snap_reg [0:NCNT-1];
+    reg [31:0] ecc_ce_cnt_reg;
+    reg [31:0] ecc_ue_cnt_reg;
+    reg [31:0] poison_cnt_reg;
+    wire [32*6-1:0] perf_snap;  // CYCLES, RD_LINES, WR_LINES, HITS, MISSES, REFS
+
+    // ------------------------------------------------------------------ decode
+    wire       in_perf       = reg_addr >= A_PERF_BASE && reg_addr < A_PERF_BASE + 12'd24;
+    wire       in_ecc_log    = reg_addr >= A_ECC_LOG && reg_addr < A_ECC_LOG + 12'd24;
+    // Word of a window: (address - base) / 4 = address[4:2] - 1 for both bases.
+    wire [2:0] win_idx       = reg_addr[4:2] - 3'd1;
+    wire       perf_wr       = reg_wr && reg_addr == A_PERF_CTRL;
+    wire       perf_snapshot = perf_wr && reg_wdata[0] && reg_wmask[0];
+    assign perf_clear = perf_wr && reg_wdata[1] && reg_wmask[0];
+
+    always @* begin
+        case (reg_addr)
+            A_PERF_CTRL: begin
+                dec_rw = 1'b1;
+                dec_ro = 1'b0;
+            end
+            A_ECC_CE, A_ECC_UE, A_ECC_ADDR, A_ECC_SYND, A_POISON: begin
+                dec_rw = 1'b0;
+                dec_ro = 1'b1;
+            end
+            default: begin
+                dec_rw = 1'b0;
+                dec_ro = in_perf || in_ecc_log;
+            end
+        endcase
+    end
 
     genvar gi;
     generate
@@ -166,7 +207,7 @@ module fl_regs_stat #(
         .synd_word  (ce_synd_word)
     );
 
-    assign ecc_log = {
+    wire [32*6-1:0] ecc_log = {
         ce_synd_word, ce_loc_word, ce_row_word, ue_synd_word, ue_loc_word, ue_row_word
     };
 
@@ -178,7 +219,30 @@ module fl_regs_stat #(
     wire [31:0] shown_loc = ue_valid ? ue_loc_word : ce_loc_word;
     wire [31:0] shown_synd = ue_valid ? ue_synd_word : ce_synd_word;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign ecc_addr_word = {shown_row[15:0], shown_loc[LOG_COL_W-1:0], shown_loc[16+:LOG_BANK_W]};
-    assign ecc_synd_word = {ue_valid, shown_synd[7:0]};
+    wire [31:0] ecc_addr_word = {
+        shown_row[15:0], shown_loc[LOG_COL_W-1:0], shown_loc[16+:LOG_BANK_W]
+    };
+    wire [8:0]  ecc_synd_word = {ue_valid, shown_synd[7:0]};
+
+    // ------------------------------------------------------------------ read data
+    always @* begin
+        case (reg_addr)
+            A_ECC_CE:    rdata = ecc_ce_cnt_reg;
+            A_ECC_UE:    rdata = ecc_ue_cnt_reg;
+            A_ECC_ADDR:  rdata = ecc_addr_word;
+            A_ECC_SYND:  rdata = {23'd0, ecc_synd_word};
+            A_POISON:    rdata = poison_cnt_reg;
+            A_PERF_CTRL: rdata = 32'd0;
+            default: begin
+                if (in_perf) begin
+                    rdata = perf_snap[{win_idx, 5'd0}+:32];
+                end else if (in_ecc_log) begin
+                    rdata = ecc_log[{win_idx, 5'd0}+:32];
+                end else begin
+                    rdata = 32'd0;
+                end
+            end
+        endcase
+    end
 
 endmodule

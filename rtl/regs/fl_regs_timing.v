@@ -10,7 +10,8 @@
 // active set, the target while a change is busy); freq_load loads it like an apply, and
 // apply_hold defers a pending CTRL.timing_apply while the check follows another set.
 // Latency: the check is registered; a write is visible in the read word in the next cycle; an
-// apply takes effect at the end of its cycle. Handshakes: none.
+// apply takes effect at the end of its cycle; the read word of the access (T_SHADOW, T_ACTIVE)
+// is combinational. Handshakes: none.
 `include "fl_defs.vh"
 
 module fl_regs_timing #(
@@ -19,10 +20,16 @@ module fl_regs_timing #(
     input  wire                clk,
     input  wire                rst,
     // ---------------------------------------------------------------- register access
-    input  wire                tm_wr,           // write to the shadow field tm_idx
-    input  wire [         5:0] tm_idx,          // field of the access (read and write)
-    input  wire [        15:0] tm_wdata,
-    input  wire [        15:0] tm_wmask,        // byte strobes as a bit mask
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Word address: fl_regs refuses unaligned accesses, bits 1:0 are not decoded here.
+    input  wire [        11:0] reg_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                reg_wr,          // accepted write at reg_addr
+    input  wire [        15:0] reg_wdata,
+    input  wire [        15:0] reg_wmask,       // byte strobes as a bit mask
+    output wire                dec_rw,          // reg_addr is a T_SHADOW register
+    output wire                dec_ro,          // reg_addr is a T_ACTIVE register
+    output wire [        31:0] rdata,
     input  wire                apply_req,       // pulse: CTRL.timing_apply written
     input  wire                init_req,        // pulse: CTRL.init_start before init
     input  wire                all_sr,          // every rank in self-refresh
@@ -40,8 +47,6 @@ module fl_regs_timing #(
     input  wire [         3:0] apply_len,       // entries run, at most 8
     // ---------------------------------------------------------------- outputs
     output wire [`FL_TM_W-1:0] cfg_timing,      // active set
-    output wire [        15:0] tm_shadow_word,  // shadow field tm_idx
-    output wire [        15:0] tm_active_word,  // active field tm_idx
     output wire                apply_pend,      // STATUS.timing_apply pending
     output wire                apply_ok,        // pulse: active set loaded
     output wire                apply_err,       // pulse: apply refused
@@ -49,6 +54,25 @@ module fl_regs_timing #(
 );
 
     localparam [5:0] TM_LAST = `FL_TM_NUM - 1;
+    localparam [11:0] A_T_SHADOW = 12'h100;  // 32 words
+    localparam [11:0] A_T_ACTIVE = 12'h180;  // 32 words
+    localparam [11:0] A_T_SHADOW_HI = 12'h300;  // 16 words: timing fields 32..47
+    localparam [11:0] A_T_ACTIVE_HI = 12'h340;  // 16 words
+
+    // ------------------------------------------------------------------ decode
+    wire       in_shadow_lo = reg_addr[11:7] == A_T_SHADOW[11:7];
+    wire       in_active_lo = reg_addr[11:7] == A_T_ACTIVE[11:7];
+    wire       in_shadow_hi = reg_addr[11:6] == A_T_SHADOW_HI[11:6];
+    wire       in_active_hi = reg_addr[11:6] == A_T_ACTIVE_HI[11:6];
+    wire       in_shadow    = in_shadow_lo || in_shadow_hi;
+    wire       in_active    = in_active_lo || in_active_hi;
+    wire       tm_wr        = reg_wr && in_shadow;
+    // Timing field index: 0..31 in the low windows, 32..47 in the high ones.
+    wire [5:0] tm_idx       = (in_shadow_hi || in_active_hi) ? {2'b10, reg_addr[5:2]}
+                                                             : {1'b0, reg_addr[6:2]};
+    assign dec_rw = in_shadow;
+    assign dec_ro = in_active;
+
     reg [15:0] set0_reg[0:`FL_TM_NUM-1];
     // The set the check and the loads see: set 0 (the shadow registers) or set 1.
     wire [15:0] shadow_reg[0:`FL_TM_NUM-1];
@@ -204,7 +228,7 @@ module fl_regs_timing #(
                 if (rst) begin
                     set0_reg[gt] <= timing_reset(gt);
                 end else if (tm_wr && tm_idx == gt) begin
-                    set0_reg[gt] <= (set0_reg[gt] & ~tm_wmask) | (tm_wdata & tm_wmask);
+                    set0_reg[gt] <= (set0_reg[gt] & ~reg_wmask) | (reg_wdata & reg_wmask);
                 end
             end
 
@@ -224,8 +248,9 @@ module fl_regs_timing #(
     endgenerate
 
     // Fields 48 .. 63 of the index do not exist (the decode never forms them).
-    assign tm_shadow_word = (tm_idx <= TM_LAST) ? set0_reg[tm_idx] : 16'd0;
-    assign tm_active_word = (tm_idx <= TM_LAST) ? active_reg[tm_idx] : 16'd0;
+    wire [15:0] tm_shadow_word = (tm_idx <= TM_LAST) ? set0_reg[tm_idx] : 16'd0;
+    wire [15:0] tm_active_word = (tm_idx <= TM_LAST) ? active_reg[tm_idx] : 16'd0;
+    assign rdata = {16'd0, in_shadow ? tm_shadow_word : (in_active ? tm_active_word : 16'd0)};
     assign apply_pend     = apply_pend_reg;
     assign set_bad        = shadow_bad_reg;
 

@@ -5,4 +5,6 @@ rtl/regs/fl_regs_map.v
 rtl/regs/fl_regs_timing.v
 rtl/regs/fl_regs_fsp.v
 rtl/regs/fl_regs_bw.v
+rtl/regs/fl_regs_ctrl.v
+rtl/regs/fl_regs_irq.v
 rtl/regs/fl_regs.v
