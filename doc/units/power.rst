@@ -6,9 +6,11 @@ Overview
 
 ``fl_power`` owns the AMBA Q-channels (one per port, one for the controller), the low-power
 state of each rank (precharge power-down and self-refresh), the DFI low-power handshake and the
-clock enables of the port core sides and of the unit clock (arbiter, mappers, write buffer,
-queues, ROB, scrubber). The scheduler, timing checker, DFI datapath, refresh engine, init
-sequencer, register file and this unit stay on the free-running core clock.
+clock enables of the top level's gates (section "Clock gating"): the port core sides and the
+unit clock (arbiter, mappers, write buffer, queues, ROB, scrubber) stop in a Q-channel quiesce,
+the scheduler, bank machines and timing checker, refresh engine, DFI datapath and init
+sequencer while ctrl_sleep is high (every rank in self-refresh with nothing to do). The
+register file and this unit take the core clock and gate groups of their own flops.
 
 Files: ``rtl/power/fl_power.v``, ``fl_power_qch.v`` (one Q-channel), ``fl_power_rank.v`` (one
 rank), ``fl_power_freq.v`` (frequency change sequencer).
@@ -16,7 +18,8 @@ rank), ``fl_power_freq.v`` (frequency change sequencer).
 Inputs beside the Q-channels, the port and queue status and the DFI low-power signals:
 cfg_timing (tCKSRE and tCKSRX only), hold_awake (``fl_init``'s init_mrs_busy: no power-down or
 self-refresh entry while high), rank_pend (work queued per rank) and maint_due (per rank, from
-``fl_refresh``: a refresh or ZQCS owed). port_stop (per port) is a register.
+``fl_refresh``: a refresh or ZQCS owed), test_en (forces this unit's clock gates on). port_stop
+(per port) is a register.
 
 Q-channel
 ---------
@@ -224,6 +227,77 @@ self-refresh entry + the PHY's handshake + tXS + list + tZQCL. ``make bench`` re
 measured by ``test_freq_smoke`` (figures freq_switch_to_set1_cycles and
 freq_switch_to_set0_cycles: the FREQ_CTRL write to the first read or write command after the
 change, with traffic held at the ports and the PHY model's handshake of about 45 cycles).
+
+Clock gating
+------------
+
+Every gate is ``fl_clk_gate`` (``rtl/tech``) with the top level's ``test_en``, which forces it
+open; every enable is ORed with the synchronous reset, so a reset runs every clock.
+
+================== ==================================================== ======================
+Gate               Enable (an OR of registers or decodes of registers)  Flops
+================== ==================================================== ======================
+port p (top)       port_clk_en[p]: low once the port's Q-channel, or    port core side
+                   the controller's, is quiescent and CTRL.cg_en
+unit (top)         unit_clk_en: low once the controller's Q-channel is  arbiter, mappers,
+                   quiescent and CTRL.cg_en                             write buffer, queues,
+                                                                        ROB, scrubber
+scheduler (top)    not ctrl_sleep, or an arbiter grant                  scheduler
+bank, refresh      not ctrl_sleep                                       bank machines, refresh
+DFI (top)          not ctrl_sleep, or ECC_INJ.arm                       DFI datapath
+init (top)         not ctrl_sleep, a register-file pulse, a PHY         init sequencer
+                   request or acknowledge, init-complete low
+register file      ``doc/units/regs.rst``, "Clock gating"               register groups
+idle counter of    not saturated, or a restart (activity, wake, not     24-bit idle counter
+rank r             enabled)
+frequency change   a change busy, FREQ_CTRL.req (a register), or list   state, sets, counters
+                   still high                                           of ``fl_power_freq``
+================== ==================================================== ======================
+
+The gates inside this unit do not depend on CTRL.cg_en: they stop flops that would hold their
+value anyway, so they act as the enables of those flops. The idle counter of a rank stops once
+saturated (2^24 cycles without activity, about 42 ms at 400 MHz: in a long self-refresh or
+power-down); its enable is the counter's own change condition, and activity (work queued for
+the rank, an OR over the queue entries, and the ports' idle flags) is the longest enable cone
+of the unit: a timing risk at the gate's latch to be checked after placement. The frequency
+change sequencer holds its state in idle; its counters are reloaded in the states before they
+are read, and its event pulses, dfi_init_start and dfi_frequency (which follows FREQ_CFG in
+idle) stay on the core clock. A wake of the frequency sequencer is FREQ_CTRL.req, a register
+pulse that opens the gate in its own cycle.
+
+Not gated, with the reason: the Q-channel state machines (``fl_power_qch``: 21 flop bits per
+channel, and the unit is proved by SymbiYosys in ``dv/formal/fl_power_qch``, whose harness has
+no clock gate), the rank state machines (3 bits each, they follow pending and wake in every
+state), the request mux, the clock enables and ctrl_sleep, the DFI low-power requests and the
+tCKSRE and tCKSRX counters (their loads follow the timing set every cycle).
+
+Gated fraction of the flop bits, ``make -C syn clock-gating`` (Yosys on the RTL with the generic
+cells, ``syn/clock_gating.tcl``; RAM arrays counted as flops):
+
+============== ============================== ==============================
+Configuration  Before (register file, power   After
+               manager on the core clock)
+============== ============================== ==============================
+camera-soc     156,428 of 177,351 (88.2 %)    162,742 of 177,351 (91.8 %)
+doorbell-cam   33,077 of 42,188 (78.4 %)      38,597 of 42,188 (91.5 %)
+============== ============================== ==============================
+
+The difference is the gates of the register file (6,235 flop bits at camera-soc, 5,465 at
+doorbell-cam; ``doc/units/regs.rst``) and of this unit: the idle counter of each rank (24 bits)
+and the frequency sequencer (31 bits), 79 bits at camera-soc (two ranks), 55 at doorbell-cam.
+The report counts flop bits behind a gate, not the time a gate is closed: a gate whose enable
+is mostly high (the performance counters under traffic) saves little. No power figure was
+measured (no activity-annotated power analysis was run).
+
+With the gates in, test_power, test_qchannel, test_qch_autosr, test_sr_clock_stop,
+test_sr_refresh_debt, test_perf_wake, test_freq_smoke, test_apply_seq and test_timing_apply
+pass at doorbell-cam and camera-soc; test_perf_wake measures a worst wake of 156 cycles
+against its bound of 160 (tXS + 16) in both, as before. A fault planted in a copy at
+doorbell-cam, the frequency sequencer's gate without list (list stays high after a change, so
+the post-apply list stays the FSP_SEQ list), passes test_freq_smoke, test_apply_seq and
+test_timing_apply: no test runs a self-refresh exit or a CTRL.timing_apply after a completed
+frequency change and checks the mode-register writes. The idle counter's gate only matters
+after 2^24 idle cycles, which no test reaches.
 
 Latency
 -------

@@ -43,6 +43,7 @@ Status, events   core     init_done, init_ready, init_mrs_busy, init_seq_err, in
 Apply list       core     cfg_apply_seq (APPLY_SEQ0..7), cfg_apply_len, cfg_apply_done (pulse
                           one cycle after a timing apply in self-refresh); to ``fl_init``
 Interrupt        core     irq (registered OR of IRQ_RAW & IRQ_EN)
+Test             core     test_en: forces the register file's clock gates on (scan)
 ================ ======== =====================================================================
 
 Handshakes and latency
@@ -88,6 +89,85 @@ Rules
   same cycle wins. Clearing ecc_ce, ecc_ue or poison also clears the matching counter.
 - Performance counters count from reset or PERF_CTRL.clear; PERF_CTRL.snapshot copies all of
   them in one cycle into the read registers.
+
+Clock gating
+------------
+
+``fl_regs`` takes the core clock and gates the groups of its flops that change only with an
+APB access, an event from the units or an apply. Each gate is ``fl_clk_gate`` with the
+``test_en`` input (forces it open), and its enable is an OR of registers, ORed with the reset:
+
+- acc_wake = reg_valid (a request waits in ``fl_apb_cdc``: the XOR of two flops of its
+  handshake) or rsp_valid_reg (the answer cycle after an access). A write takes effect in its
+  access cycle; in the answer cycle the one-cycle pulses of the write (init_start, ECC_INJ.arm,
+  FREQ_CTRL.req) fall and the address-map check (``map_bad_reg``) is recomputed from the written
+  shadow register, before any later access can apply it.
+
+================ ============================================== ===============================
+Clock            Enable                                         Flops
+================ ============================================== ===============================
+cfg_clk          acc_wake                                       ``fl_regs_ctrl`` (control
+                                                                registers, lists, pulses),
+                                                                ``fl_regs_map`` (both sets,
+                                                                check, refusal flag), T1_SET,
+                                                                FSP_SEQ, FREQ_CFG, FREQ_CTRL
+                                                                and its pulse, BW_RD, BW_WR,
+                                                                URGENT_BUDGET, answer data
+tm_clk           acc_wake, apply pending, frequency-change      shadow and active timing sets,
+                 load (fl_power_freq state decode)              active refresh mode
+perf_clk         acc_wake, ev_rd_data, ev_wr_data, ev_row_hit,  RD_LINES .. REFS counters,
+                 ev_row_miss, ev_refresh                        PERF snapshot registers
+ecc_clk          acc_wake, ecc_ev_cerr, ecc_ev_uerr,            ECC_CE, ECC_UE, POISON
+                 wb_poison_ev                                   counters, both ECC logs
+bw_cnt_clk[p]    acc_wake, port p's four regulator events       BW_*_BYTES, BW_*_HELD of port p
+================ ============================================== ===============================
+
+Every event is a one-cycle register pulse of its unit, so it opens its gate for the edge that
+counts it. On the core clock stay: the APB crossing, rsp_valid_reg, the interrupt block
+(``fl_regs_irq``: its edge detectors follow levels), ECC_INJ.done, the applied pulse, the
+sticky FREQ_STAT bits, the timing-set check (it follows the set and list that the frequency
+sequencer selects), the pending apply, freq_busy_q and the CYCLES counter. The gates do not
+depend on CTRL.cg_en: they stop flops that would hold their value, so they act as the enables
+of those flops. Hazard: the enables are short (at most seven register outputs in an OR), but
+the flops behind a gate see the gated clock's insertion delay against the free clock of the
+units that drive them: clock tree synthesis balances both.
+
+Flop bits behind each gate, ``make -C syn clock-gating`` (``syn/clock_gating.tcl``, Yosys on
+the RTL with the generic cells; before this gating every register-file flop was on the core
+clock):
+
+================ ========== ============
+Clock            camera-soc doorbell-cam
+================ ========== ============
+cfg_clk               3,399        3,143
+tm_clk                1,538        1,538
+perf_clk                352          352
+ecc_clk                 178          176
+bw_cnt_clk, all         768          256
+total                 6,235        5,465
+================ ========== ============
+
+The report does not count the register file's flops left on the core clock (the list above);
+the design's gated fraction went from 88.2 % to 91.8 % at camera-soc and from 78.4 % to 91.5 %
+at doorbell-cam (``doc/units/power.rst``, "Clock gating").
+
+Verification of the gates: the register-file and power tests (test_regs, test_regmap_rdl,
+test_power, test_qchannel, test_qch_autosr, test_sr_clock_stop, test_sr_refresh_debt,
+test_perf_wake, test_ecc_log, test_timing_apply, test_apply_seq, test_freq_smoke,
+test_mut_quiesce_cg, test_mut_irq, test_init_errors) pass at doorbell-cam and camera-soc with
+the gates in. Planted in a copy at doorbell-cam: ecc_clk without ecc_ev_cerr fails
+test_ecc_log (CE log empty); acc_wake without the answer cycle fails test_ecc_log (the
+injection arm stays high, a second write carries wrong check bits), the other fourteen pass. No
+test writes an illegal address-map shadow value and applies it in the very next access, the
+case that the answer-cycle term covers for ``map_bad_reg``.
+
+The split of ``fl_regs`` into these blocks was compared with the earlier single file by eqy
+(doorbell-cam parameters, ``synth -flatten -nofsm``, SymbiYosys depth 2): it did not complete.
+Of 15,924 partitions, 262 were proved before the run stopped at two partitions of
+cfg_apply_len whose induction step failed (base case passed): the four INIT_CTRL.apply_len
+flops are named differently in the two designs (``init_ctrl_reg``, ``u_ctrl.init_ctrl_reg``)
+and were not matched. A full run would need match rules for the moved registers and, at the
+rate seen (about 19 partitions a minute), about 14 hours. The split rests on the tests above.
 
 State
 -----

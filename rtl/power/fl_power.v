@@ -16,6 +16,7 @@
 // drain, the self-refresh request, the clock stop; while it is busy every Q-channel denies.
 // Latency: Q-channel wake from self-refresh to SRX request about 4 cycles after QREQn rises
 // (synchronizer not counted), plus the larger of the PHY's low-power release and tCKSRX.
+// Clock gates in fl_power_rank (idle counter) and fl_power_freq; test_en forces them on.
 `include "fl_defs.vh"
 
 module fl_power #(
@@ -24,6 +25,7 @@ module fl_power #(
 ) (
     input  wire                        clk,
     input  wire                        rst,
+    input  wire                        test_en,        // forces the clock gates on
     // configuration (only tCKSRE and tCKSRX are used from the timing set)
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`FL_TM_W-1:0]         cfg_timing,
@@ -291,6 +293,7 @@ module fl_power #(
             fl_power_rank u_rank (
                 .clk          (clk),
                 .rst          (rst),
+                .test_en      (test_en),
                 .enable       (init_done),
                 .cfg_pd_en    (cfg_pd_en),
                 .cfg_pd_idle  (cfg_pd_idle),
@@ -325,6 +328,7 @@ module fl_power #(
     fl_power_freq u_freq (
         .clk              (clk),
         .rst              (rst),
+        .test_en          (test_en),
         .cfg_freq_req     (cfg_freq_req),
         .cfg_freq_target  (cfg_freq_target),
         .cfg_freq0        (cfg_freq0),

@@ -12,9 +12,16 @@
 // after the clock stop is seen; freq_load is one cycle after dfi_init_complete rises again.
 // Handshakes: dfi_init_start / dfi_init_complete (DFI specification, "Frequency Change
 // Protocol"); all outputs are registers or state decodes.
+// Clock gate: the state, the set registers and the counters run on a gated clock while a
+// change is busy, in the cycle of a request (cfg_freq_req, a register of fl_regs_fsp) and
+// while list is still high (its first idle cycle, so that it falls); in idle they hold. The
+// counters are reloaded in the states before they are read (check wait in F_CHECK, time-out
+// in F_CHECK to F_SRE, settle wait on the way to F_EXIT). The event pulses, dfi_init_start and
+// dfi_frequency (which follows FREQ_CFG in idle) run on clk.
 module fl_power_freq (
     input  wire       clk,
     input  wire       rst,
+    input  wire       test_en,           // forces the clock gate on
     // ---------------------------------------------------------------- configuration (fl_regs)
     input  wire       cfg_freq_req,      // pulse: FREQ_CTRL.req written
     input  wire       cfg_freq_target,   // FREQ_CTRL.target, valid with the pulse
@@ -77,6 +84,14 @@ module fl_power_freq (
     reg  [      1:0] check_cnt_reg;
     reg  [      1:0] settle_cnt_reg;  // cycles in F_EXIT, up to SETTLE_WAIT
     reg  [TMO_W-1:0] tmo_reg;
+    wire             fsm_clk;
+
+    fl_clk_gate u_cg (
+        .clk_in  (clk),
+        .en      (rst || state_reg != F_IDLE || cfg_freq_req || list_reg),
+        .test_en (test_en),
+        .clk_out (fsm_clk)
+    );
 
     wire             req_other = cfg_freq_req && init_done && (cfg_freq_target != active_reg);
     wire             check_ready = (check_cnt_reg == CHECK_WAIT);
@@ -136,7 +151,7 @@ module fl_power_freq (
         endcase
     end
 
-    always @(posedge clk) begin
+    always @(posedge fsm_clk) begin
         if (rst) begin
             state_reg <= F_IDLE;
         end else begin
@@ -145,7 +160,7 @@ module fl_power_freq (
     end
 
     // ------------------------------------------------------------------ sets and handshake
-    always @(posedge clk) begin
+    always @(posedge fsm_clk) begin
         if (rst) begin
             active_reg   <= 1'b0;
             target_reg   <= 1'b0;
@@ -166,7 +181,7 @@ module fl_power_freq (
     end
 
     // Check wait: counts the cycles since the target was selected.
-    always @(posedge clk) begin
+    always @(posedge fsm_clk) begin
         if (rst || state_reg != F_CHECK) begin
             check_cnt_reg <= 2'd0;
         end else if (!check_ready) begin
@@ -176,7 +191,7 @@ module fl_power_freq (
 
     // Settle wait: counts the cycles in F_EXIT; no rank leaves self-refresh meanwhile.
     wire settling = (state_reg == F_EXIT) && loaded_reg && (settle_cnt_reg != SETTLE_WAIT);
-    always @(posedge clk) begin
+    always @(posedge fsm_clk) begin
         if (rst || state_reg != F_EXIT) begin
             settle_cnt_reg <= 2'd0;
         end else if (settle_cnt_reg != SETTLE_WAIT) begin
@@ -185,7 +200,7 @@ module fl_power_freq (
     end
 
     // Handshake time-out: loaded while the clock stop is awaited, counts in F_PHY.
-    always @(posedge clk) begin
+    always @(posedge fsm_clk) begin
         if (rst) begin
             tmo_reg <= {TMO_W{1'b0}};
         end else if (state_reg != F_PHY) begin

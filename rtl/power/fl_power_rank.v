@@ -12,11 +12,18 @@
 // lp_ok says the PHY released the interface and the clock has run for tCKSRX (exit allowed).
 // Latency: an exit request reaches the scheduler in the cycle after the demand is seen (from
 // power-down) or after lp_ok (from self-refresh).
+// Clock gate: the idle counter holds once saturated (2^24 idle cycles, about 42 ms at 400 MHz,
+// so in a long self-refresh or power-down) and runs on a gated clock whose enable is the
+// counter's own change condition: not saturated, or a restart (activity, wake, not enabled,
+// reset) in its cycle. Hazard: activity is work queued for the rank (an OR over the queue
+// entries) and the ports' idle flags, a cone from other units into the gate's enable latch;
+// it is the longest enable of the power manager. The state machine runs on clk.
 `include "fl_defs.vh"
 
 module fl_power_rank (
     input  wire                       clk,
     input  wire                       rst,
+    input  wire                       test_en,       // forces the clock gate on
     input  wire                       enable,        // init done: manage the rank
     input  wire                       cfg_pd_en,
     input  wire [15:0]                cfg_pd_idle,
@@ -65,10 +72,21 @@ module fl_power_rank (
     // Idle counter: cycles without activity, saturating. Owed maintenance and scrub reads are
     // no activity: they leave power-down and delay an entry, but do not restart the count, or
     // self-refresh would never be reached with sr_idle above tREFI or a background scrub on.
-    always @(posedge clk) begin
-        if (rst || activity || wake || !enable) begin
+    localparam [23:0] IDLE_MAX = 24'hFF_FFFF;
+    wire              idle_restart = rst || activity || wake || !enable;
+    wire              idle_clk;
+
+    fl_clk_gate u_idle_cg (
+        .clk_in  (clk),
+        .en      (idle_restart || idle_reg != IDLE_MAX),
+        .test_en (test_en),
+        .clk_out (idle_clk)
+    );
+
+    always @(posedge idle_clk) begin
+        if (idle_restart) begin
             idle_reg <= 24'd0;
-        end else if (idle_reg != 24'hFF_FFFF) begin
+        end else if (idle_reg != IDLE_MAX) begin
             idle_reg <= idle_reg + 24'd1;
         end
     end

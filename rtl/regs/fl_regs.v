@@ -10,6 +10,8 @@
 // irq is the OR of IRQ_RAW & IRQ_EN, registered in the core domain. The second timing set and
 // the frequency change registers are in fl_regs_fsp; while a change is busy, writes to either
 // timing set, the lists of the sets and FREQ_CFG are refused.
+// Clock gates (doc/units/regs.rst, "Clock gating"): the flops written only by an access, an
+// apply or an event pulse run on gated clocks enabled by those; test_en forces them on.
 `include "fl_defs.vh"
 
 module fl_regs #(
@@ -35,6 +37,7 @@ module fl_regs #(
 ) (
     input  wire                         clk,
     input  wire                         rst,
+    input  wire                         test_en,              // forces the clock gates on
     // APB4 slave (APB clock domain)
     input  wire                         apb_pclk,
     input  wire                         apb_rst,
@@ -236,6 +239,67 @@ module fl_regs #(
     wire wr    = acc && reg_write;
     wire [31:0] wmask = {{8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}};
 
+    // ------------------------------------------------------------------ clock gates
+    // Core-side state changes only with an APB access, an event from the units, a timing-set
+    // apply or a frequency-change load, so each group below runs on a gated clock whose enable
+    // is an OR of registers: acc_wake (a request waits in the crossing, reg_valid, or was
+    // answered in the cycle before, rsp_valid_reg, in which a write's pulses fall and the
+    // address-map check of a written shadow register is recomputed), the pending apply, the
+    // frequency-change load (a state decode of fl_power_freq) and the one-cycle event pulses a
+    // group counts (each a register in its unit). An event is seen in the cycle it arrives:
+    // its own pulse opens the gate for that edge. The reset runs every clock. On clk stay: the
+    // crossing, the answer valid, the interrupt block, ECC_INJ.done, the applied pulse, the
+    // sticky FREQ_STAT bits, the timing-set check, the pending apply, CYCLES.
+    wire                 acc_wake = reg_valid || rsp_valid_reg;
+    wire                 cfg_clk;     // registers written by an access, answer data
+    wire                 tm_clk;      // timing sets, active refresh mode
+    wire                 perf_clk;    // performance counters and their snapshot
+    wire                 ecc_clk;     // ECC counters and logs
+    wire [NUM_PORTS-1:0] bw_cnt_clk;  // bandwidth counters of port p
+    wire                 apply_pend;
+
+    fl_clk_gate u_cfg_cg (
+        .clk_in  (clk),
+        .en      (rst || acc_wake),
+        .test_en (test_en),
+        .clk_out (cfg_clk)
+    );
+
+    fl_clk_gate u_tm_cg (
+        .clk_in  (clk),
+        .en      (rst || acc_wake || apply_pend || freq_load),
+        .test_en (test_en),
+        .clk_out (tm_clk)
+    );
+
+    fl_clk_gate u_perf_cg (
+        .clk_in  (clk),
+        .en      (rst || acc_wake || ev_rd_data || ev_wr_data || ev_row_hit || ev_row_miss ||
+                  ev_refresh),
+        .test_en (test_en),
+        .clk_out (perf_clk)
+    );
+
+    fl_clk_gate u_ecc_cg (
+        .clk_in  (clk),
+        .en      (rst || acc_wake || ecc_ev_cerr || ecc_ev_uerr || wb_poison_ev),
+        .test_en (test_en),
+        .clk_out (ecc_clk)
+    );
+
+    genvar gp;
+    generate
+        for (gp = 0; gp < NUM_PORTS; gp = gp + 1) begin : g_bw_cg
+            fl_clk_gate u_cg (
+                .clk_in  (clk),
+                .en      (rst || acc_wake || bw_ev_rd_grant[gp] || bw_ev_wr_grant[gp] ||
+                          bw_ev_rd_held[gp] || bw_ev_wr_held[gp]),
+                .test_en (test_en),
+                .clk_out (bw_cnt_clk[gp])
+            );
+        end
+    endgenerate
+
     // ------------------------------------------------------------------ address decode
     // Every block decodes its own registers (dec_rw, dec_ro) and returns their read data;
     // ID, HW_CFG, STATUS and REF_STATUS are here.
@@ -311,7 +375,7 @@ module fl_regs #(
         .ROB_DEPTH           (ROB_DEPTH),
         .PW_W                (PW_W)
     ) u_ctrl (
-        .clk                 (clk),
+        .clk                 (cfg_clk),
         .rst                 (rst),
         .reg_addr            (reg_addr),
         .reg_wr              (wr_ok),
@@ -393,7 +457,7 @@ module fl_regs #(
         .DQ_W             (DQ_W),
         .POS_W            (POS_W)
     ) u_map (
-        .clk              (clk),
+        .clk              (cfg_clk),
         .rst              (rst),
         .reg_addr         (reg_addr),
         .reg_wr           (wr_ok),
@@ -422,12 +486,12 @@ module fl_regs #(
     // ------------------------------------------------------------------ timing set
     wire        apply_ok;
     wire        apply_err;
-    wire        apply_pend;
 
     fl_regs_timing #(
         .DEVICE_X16(DEVICE_X16)
     ) u_timing (
         .clk            (clk),
+        .set_clk        (tm_clk),
         .rst            (rst),
         .reg_addr       (reg_addr),
         .reg_wr         (wr_ok),
@@ -457,6 +521,7 @@ module fl_regs #(
 
     fl_regs_fsp u_fsp (
         .clk             (clk),
+        .cfg_clk         (cfg_clk),
         .rst             (rst),
         .reg_addr        (reg_addr),
         .reg_wdata       (reg_wdata),
@@ -494,7 +559,7 @@ module fl_regs #(
     // The active fine-granularity mode is taken with the timing set (init_start, apply): the
     // refresh interval and tRFC change together, with every rank in self-refresh or before
     // initialization.
-    always @(posedge clk) begin
+    always @(posedge tm_clk) begin
         if (rst) begin
             fgr_active_reg <= `FL_FGR_1X;
         end else if (apply_ok && ref_fgr != `FL_FGR_RSVD) begin
@@ -525,7 +590,8 @@ module fl_regs #(
         .NUM_PORTS        (NUM_PORTS),
         .LINE_BYTES       (LINE_BYTES)
     ) u_bw (
-        .clk              (clk),
+        .clk              (cfg_clk),
+        .cnt_clk          (bw_cnt_clk),
         .rst              (rst),
         .reg_addr         (reg_addr),
         .reg_wr           (wr_ok),
@@ -555,6 +621,8 @@ module fl_regs #(
         .COL_W          (COL_W)
     ) u_stat (
         .clk            (clk),
+        .perf_clk       (perf_clk),
+        .ecc_clk        (ecc_clk),
         .rst            (rst),
         .reg_addr       (reg_addr),
         .reg_wr         (wr_ok),
@@ -678,7 +746,7 @@ module fl_regs #(
         end
     end
 
-    always @(posedge clk) begin
+    always @(posedge cfg_clk) begin
         if (acc) begin
             rsp_rdata_reg  <= (refuse || reg_write) ? 32'd0 : rdata;
             rsp_slverr_reg <= refuse;

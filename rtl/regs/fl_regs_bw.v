@@ -13,7 +13,8 @@ module fl_regs_bw #(
     parameter integer NUM_PORTS  = 6,
     parameter integer LINE_BYTES = 64
 ) (
-    input  wire                    clk,
+    input  wire                    clk,                // registers: runs with every access
+    input  wire [   NUM_PORTS-1:0] cnt_clk,            // port p's counters: accesses, events
     input  wire                    rst,
     // ---------------------------------------------------------------- register access
     input  wire [            11:0] reg_addr,
@@ -117,7 +118,7 @@ module fl_regs_bw #(
                 end
 
                 // Counters wrap; a clear wins over an event of the same cycle.
-                always @(posedge clk) begin
+                always @(posedge cnt_clk[gp]) begin
                     if (rst || perf_clear) begin
                         rd_bytes_reg <= 32'd0;
                         wr_bytes_reg <= 32'd0;

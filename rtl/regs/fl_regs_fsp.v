@@ -10,7 +10,8 @@
 `include "fl_defs.vh"
 
 module fl_regs_fsp (
-    input  wire                clk,
+    input  wire                clk,              // sticky status bits (events)
+    input  wire                cfg_clk,          // storage: runs with every access
     input  wire                rst,
     // ---------------------------------------------------------------- register access
     input  wire [        11:0] reg_addr,
@@ -75,7 +76,7 @@ module fl_regs_fsp (
     genvar gt;
     generate
         for (gt = 0; gt < `FL_TM_NUM; gt = gt + 1) begin : g_set1
-            always @(posedge clk) begin
+            always @(posedge cfg_clk) begin
                 if (rst) begin
                     set1_reg[gt] <= tm_reset[`FL_TM(gt)];
                 end else if (reg_wr && (in_t1_lo || in_t1_hi) && t1_idx == gt) begin
@@ -86,7 +87,7 @@ module fl_regs_fsp (
             assign set1_timing[`FL_TM(gt)] = set1_reg[gt];
         end
         for (gt = 0; gt < 16; gt = gt + 1) begin : g_seq
-            always @(posedge clk) begin
+            always @(posedge cfg_clk) begin
                 if (rst) begin
                     seq_reg[gt] <= 32'd0;
                 end else if (reg_wr && in_seq && seq_idx == gt) begin
@@ -99,7 +100,7 @@ module fl_regs_fsp (
         end
     endgenerate
 
-    always @(posedge clk) begin
+    always @(posedge cfg_clk) begin
         if (rst) begin
             cfg_reg    <= FREQ_CFG_RESET;
             target_reg <= 1'b0;
@@ -112,7 +113,7 @@ module fl_regs_fsp (
     end
 
     // Request pulse with the target written by the same access.
-    always @(posedge clk) begin
+    always @(posedge cfg_clk) begin
         if (rst) begin
             freq_req <= 1'b0;
         end else begin

@@ -13,7 +13,9 @@ module fl_regs_stat #(
     parameter integer ROW_W  = 16,
     parameter integer COL_W  = 10
 ) (
-    input  wire              clk,
+    input  wire              clk,             // CYCLES counter
+    input  wire              perf_clk,        // other counters, snapshot: accesses, events
+    input  wire              ecc_clk,         // ECC counters and logs: accesses, ECC events
     input  wire              rst,
     // register access
     input  wire [11:0]       reg_addr,
@@ -70,7 +72,6 @@ module fl_regs_stat #(
     assign cnt_inc[CNT_MISS]   = ev_row_miss;
     assign cnt_inc[CNT_REF]    = ev_refresh;
 
-    reg [31:0] cnt_reg  [0:NCNT-1];
     reg [31:0] snap_reg [0:NCNT-1];
     reg [31:0] ecc_ce_cnt_reg;
     reg [31:0] ecc_ue_cnt_reg;
@@ -106,19 +107,28 @@ module fl_regs_stat #(
     genvar gi;
     generate
         for (gi = 0; gi < NCNT; gi = gi + 1) begin : g_cnt
-            always @(posedge clk) begin
+            // CYCLES counts every cycle: the free clock; the others count events.
+            reg  [31:0] cnt_reg;
+            wire        cnt_clk;
+            if (gi == CNT_CYCLES) begin : g_free
+                assign cnt_clk = clk;
+            end else begin : g_gated
+                assign cnt_clk = perf_clk;
+            end
+
+            always @(posedge cnt_clk) begin
                 if (rst || perf_clear) begin
-                    cnt_reg[gi] <= 32'd0;
+                    cnt_reg <= 32'd0;
                 end else if (cnt_inc[gi]) begin
-                    cnt_reg[gi] <= cnt_reg[gi] + 32'd1;
+                    cnt_reg <= cnt_reg + 32'd1;
                 end
             end
 
-            always @(posedge clk) begin
+            always @(posedge perf_clk) begin
                 if (rst) begin
                     snap_reg[gi] <= 32'd0;
                 end else if (perf_snapshot) begin
-                    snap_reg[gi] <= cnt_reg[gi];
+                    snap_reg[gi] <= cnt_reg;
                 end
             end
 
@@ -127,7 +137,7 @@ module fl_regs_stat #(
     endgenerate
 
     // ECC log: counters saturate at all ones; a clear wins over a same-cycle event.
-    always @(posedge clk) begin
+    always @(posedge ecc_clk) begin
         if (rst || ce_clear) begin
             ecc_ce_cnt_reg <= 32'd0;
         end else if (ecc_ev_cerr && ecc_ce_cnt_reg != 32'hFFFF_FFFF) begin
@@ -135,7 +145,7 @@ module fl_regs_stat #(
         end
     end
 
-    always @(posedge clk) begin
+    always @(posedge ecc_clk) begin
         if (rst || ue_clear) begin
             ecc_ue_cnt_reg <= 32'd0;
         end else if (ecc_ev_uerr && ecc_ue_cnt_reg != 32'hFFFF_FFFF) begin
@@ -143,7 +153,7 @@ module fl_regs_stat #(
         end
     end
 
-    always @(posedge clk) begin
+    always @(posedge ecc_clk) begin
         if (rst || poison_clear) begin
             poison_cnt_reg <= 32'd0;
         end else if (wb_poison_ev && poison_cnt_reg != 32'hFFFF_FFFF) begin
@@ -169,7 +179,7 @@ module fl_regs_stat #(
         .BANK_W     (BANK_W),
         .KEEP_FIRST (1)
     ) u_ue_log (
-        .clk        (clk),
+        .clk        (ecc_clk),
         .rst        (rst),
         .log_clear  (ue_clear),
         .log_event  (ecc_ev_uerr),
@@ -193,7 +203,7 @@ module fl_regs_stat #(
         .BANK_W     (BANK_W),
         .KEEP_FIRST (0)
     ) u_ce_log (
-        .clk        (clk),
+        .clk        (ecc_clk),
         .rst        (rst),
         .log_clear  (ce_clear),
         .log_event  (ecc_ev_cerr && !ecc_ev_uerr),

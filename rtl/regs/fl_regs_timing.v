@@ -17,7 +17,8 @@
 module fl_regs_timing #(
     parameter integer DEVICE_X16 = 0
 ) (
-    input  wire                clk,
+    input  wire                clk,             // check and pending apply
+    input  wire                set_clk,         // both sets: runs with accesses and applies
     input  wire                rst,
     // ---------------------------------------------------------------- register access
     /* verilator lint_off UNUSEDSIGNAL */
@@ -224,7 +225,7 @@ module fl_regs_timing #(
     genvar gt;
     generate
         for (gt = 0; gt < `FL_TM_NUM; gt = gt + 1) begin : g_timing
-            always @(posedge clk) begin
+            always @(posedge set_clk) begin
                 if (rst) begin
                     set0_reg[gt] <= timing_reset(gt);
                 end else if (tm_wr && tm_idx == gt) begin
@@ -235,7 +236,7 @@ module fl_regs_timing #(
             assign shadow_reg[gt] = src_sel ? set1_timing[`FL_TM(gt)] : set0_reg[gt];
             assign tm_reset[`FL_TM(gt)] = timing_reset(gt);
 
-            always @(posedge clk) begin
+            always @(posedge set_clk) begin
                 if (rst) begin
                     active_reg[gt] <= timing_reset(gt);
                 end else if (apply_ok) begin

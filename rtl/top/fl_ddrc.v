@@ -1627,6 +1627,7 @@ module fl_ddrc #(
     ) u_power (
         .clk            (core_clk),
         .rst            (rst),
+        .test_en        (test_en),
         .cfg_timing     (cfg_timing),
         .cfg_pd_en      (cfg_pd_en),
         .cfg_pd_idle    (cfg_pd_idle),
@@ -1724,6 +1725,7 @@ module fl_ddrc #(
     ) u_regs (
         .clk            (core_clk),
         .rst            (rst),
+        .test_en        (test_en),
         .apb_pclk       (apb_pclk),
         .apb_rst        (apb_rst),
         .s_apb_psel     (s_apb_psel),
