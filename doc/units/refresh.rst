@@ -34,7 +34,9 @@ Calibration Commands"; the ZQ policy is this controller's own.
    its refresh debt stays within P whatever the number of short wakes.
 3. After a self-refresh exit at least one extra REF is issued to the rank before it is put
    back into self-refresh (JESD79-4 "Self-Refresh Operation"). The extra REF is not counted
-   against the owed refreshes (it makes up for an internal refresh the exit may have cut).
+   against the owed refreshes (it makes up for an internal refresh the exit may have cut),
+   except a REF issued at the limit (rule 7): it pays the owed refresh and leaves the extra one
+   open, which is owed only before the next self-refresh entry (rule 2).
 4. ZQ policy: a ZQCS (tZQCS, JESD79-4 "ZQ Calibration Commands") after every REF.zq_interval
    refreshes of the rank (0 or 1: after every refresh), issued at once, and one ZQCS after every
    self-refresh exit (voltage and temperature may have drifted while the rank was not
@@ -51,11 +53,15 @@ Calibration Commands"; the ZQ policy is this controller's own.
    or, once at least half the limit is owed (P << fgr_mode, halved, at least one), no queued
    entry of the rank a row hit (the queues' per-entry hit bits ``q_hit``, with the rank bit of
    each entry's bank) and an ACT of the rank since its last REF. The extra REF after an exit is
-   placed once no entry of the rank is a row hit: right after the exit no row is open, so it
-   goes under tXSDLL, before the first ACT.
+   placed once no entry of the rank is a row hit and, with work of the rank queued, an ACT of
+   the rank since its last REF, the exit counting as one: right after the exit no row is open,
+   so the first extra REF goes under tXSDLL, before the first ACT; the further ones (2x and 4x)
+   wait for a row visit between two REFs like the idle-slot ones, or go back to back while
+   nothing of the rank is queued.
 7. At the limit (P owed; with P = 0 from the first) the refresh is forced: the rank takes no new
    row activity, its banks are precharged and the REF issued, whatever is queued. One forced
-   REF brings the count below the limit and ends the force; the next REF needs an idle slot
+   REF brings the count below the limit and ends the force (also with extra REFs of an exit
+   open, rule 3); the next REF needs an idle slot
    (rule 6: after a REF no row is open, and with work of the rank queued the next unforced REF
    waits for an ACT of the rank), so a forced catch-up is one REF, not a run of them. Only when
    the forced REF was itself held back by more than an interval (a rank-wide block, for example
@@ -160,6 +166,51 @@ mode at the reset timing, above the 160-cycle target. Whether ``test_perf_urgent
 target depends on whether a display AR of its random stream comes within about the first 20
 cycles of a REF of its rank (it is a known failure); 2x and 4x mode (tRFC2 104, tRFC4 64 cycles at the reset values) shorten the floor.
 
+Extra REFs of an exit and the forced refresh
+--------------------------------------------
+
+``test_perf_urgent_fgr`` at camera-soc with ``--seed 612`` (REF.postpone_max 1: in 4x a limit
+of 4 REF4x, half of it 2; tRFC4 64 cycles) measured 162.4 cycles in its 4x sideband phase,
+against the 160-cycle target, before the change below. Trace of that run (``dv/run.py -c
+camera_soc -t test_perf_urgent_fgr --seed 612 --waves``, ``fl_refresh`` and ``fl_sched_maint``
+state, core cycles of the test's cycle count):
+
+=========== ==================================================================================
+Cycle       Event (rank 0)
+=========== ==================================================================================
+11113       self-refresh exit after the 2x to 4x apply (MRS of APPLY_SEQ at 11257): four extra
+            REF4x open
+11284,11349 REF, REF (extra; nothing of the rank queued, back to back)
+11414       REF (extra) at the end of the previous one's tRFC4, with work of the rank queued
+            since 11360: the extra request needed only no queued row hit, and right after a REF
+            there is none
+11480 on    traffic keeps a row hit of the rank queued: the fourth extra REF stays open
+14038       interval expiry: owed 3 to 4, the limit, ref_force; PREA at 14047
+14061       REF, forced, but counted as the open extra one: owed stays 4, ref_force stays high,
+            and the scheduler starts the next refresh at once
+14068       AR of a REF-timed display read (5.9 cycles after the REF); in the read queue at 14069
+14126       second forced REF at the end of tRFC4 (owed 4 to 3); the display read's first ACT
+            at 14191 (+124.1 after its AR), RLAST at +162.4
+=========== ==================================================================================
+
+So the second REF was a forced one at the limit, caused by a rule gap: an extra REF of the
+last exit that traffic had kept open for 2,650 cycles took the forced REF, which then did not
+lower the owed count. Two changes in ``fl_refresh`` (rules 3, 6 and 7):
+
+- A REF issued with ref_force high pays the owed refresh; the extra one stays open, owed before
+  the next self-refresh entry only (``sre_block``), where the device needs it (JESD79-4
+  "Self-Refresh Operation").
+- The extra REFs follow the one-row-visit rule of the idle slot: with work of the rank queued
+  an extra REF after a REF waits for an ACT of the rank, the exit counting as one (so the first
+  goes right after the exit, as before). Without it the extra request was high during the
+  previous REF's tRFC with misses queued; the scheduler starts a refresh while no urgent read
+  of the rank is queued and keeps it started when one arrives, so an urgent read arriving
+  during a REF waited for a second one (cycle 11414 above is such a REF, with no urgent read
+  behind it).
+
+Same run after the change: the REF at 14061 pays (owed 3), no second REF follows, and the
+display read takes 116.0 cycles (ACT 71.6 cycles after its AR).
+
 Fine-granularity refresh
 ------------------------
 
@@ -260,7 +311,8 @@ intervals do not drift) while initialization is done and refresh is enabled, and
 the rank is in self-refresh. It starts from zero when init_done or ref_en rises (rank 1 half an
 interval in); a self-refresh exit does not restart it. Each expiry adds one owed refresh, each
 REF of the rank that is not one of the extra ones after an exit removes one (saturating at 63
-and 0).
+and 0). A REF counts as an extra one while some are open, unless ref_force is high in its
+cycle: then it removes an owed refresh and the extra ones stay open.
 
 - maint_due: a refresh is owed, the extra refresh after an exit is open, a group is open, or a
   ZQCS is owed.
@@ -268,8 +320,9 @@ and 0).
 - ref_req: ref_force; or a refresh is owed, no SRE of the rank is requested and the rank is in
   an idle slot (nothing of the rank queued, or at least half the limit owed, no queued entry
   of the rank a row hit and an ACT of the rank since its last REF); or the extra refresh is
-  open and no queued entry of the rank is a row hit; or a group is open and nothing of the
-  rank is queued.
+  open, no queued entry of the rank is a row hit, and nothing of the rank is queued or an ACT
+  of the rank or a self-refresh exit came since its last REF; or a group is open and nothing
+  of the rank is queued.
 - ref_force: the owed count is at the limit P (values above 8 taken as 8). One forced refresh
   brings it below P and releases the rank; the others wait for idle slots again (rule 7).
 - With P = 0 the owed count starts at one, so that each refresh is due at the start of its
@@ -282,8 +335,12 @@ ev_refresh pulses in t + 1. Below half the limit any queued entry of the rank, f
 limit a row hit of the rank visible on ``q_hit`` (or, with no ACT of the rank since its last
 REF, any queued entry of it) in cycle t lowers an unforced ref_req in t + 1. The ACT flag is
 taken from the cycle after the ACT (when ``q_hit`` shows it), and a REF in cycle t clears it for
-the request of t + 1. A refresh that the scheduler has started is dropped while ref_req is low
-(``fl_sched_maint``), so a hit that appears before the PREA takes the rank back.
+the request of t + 1; a self-refresh exit sets it. A refresh that the scheduler has started is
+dropped while ref_req is low (``fl_sched_maint``), so a hit that appears before the PREA takes
+the rank back. The scheduler keeps a refresh it started (idle slot, extra or group) also when
+an urgent read of the rank reaches the queue afterwards; so with work of the rank queued no
+unforced ref_req is high while the rank's last REF is in its tRFC (no ACT can come then), and
+an urgent read that arrives during a REF waits for that REF only.
 
 Refresh deadline
 ----------------
@@ -433,6 +490,31 @@ one with a 300-cycle idle tail fails the pay-back check (postponed 3 and 2 at th
 and the test fails its pay-back check (postponed 4, 8 and 8 in the tail) on a copy of
 ``fl_refresh`` whose idle slot lacks the "nothing of the rank queued" term (``dv/run.py
 --replace``), while its limit check passes there. None of the copies is in the suite.
+
+Measured after the change of "Extra REFs of an exit and the forced refresh" (``dv/run.py -c
+camera_soc -t test_perf_urgent_fgr --seed S``; worst display read, AR to RLAST in core cycles,
+for 2x sideband, 2x port marked urgent, 4x sideband, 4x port marked urgent; the test passes at
+every seed listed):
+
+====== ================================ ============================================
+Seed   After                            Before
+====== ================================ ============================================
+611    148.0, 150.4, 124.0, 95.2        148.0, 150.4, 119.2, 103.2 (README figures)
+612    144.0, 136.8, 116.0, 122.4       144.0, 136.8, 162.4 (fails), 96.8
+613    135.2, 135.2, 124.8, 94.4        not run on this tree
+614    136.0, 133.6, 110.4, 118.4       not run on this tree
+====== ================================ ============================================
+
+Background utilization of the other five ports 0.59 to 0.65 in every phase. Also run after the
+change, at the suite's seeds: camera-soc test_refresh, test_refresh_fgr (2x: 18 and 19 REFs of
+ranks 0 and 1 in 32.2 intervals; 4x: 60 and 60 in 64.2), test_refresh_postpone8 (deepest 8, 22
+REFs at the limit with row hits pending), test_race_refresh (6 at the limit with hits) and
+test_sr_refresh_debt pass; test_perf_urgent fails with its known failure and the figures of the
+README (171.2 sideband, 143.2 port marked urgent, 100.0 / 91.2 without a refresh). doorbell-cam
+test_refresh, test_refresh_fgr (4x: 55 REFs in 62.7 intervals), test_refresh_postpone8
+(deepest 8, 51 at the limit with hits), test_race_refresh (4) and test_sr_refresh_debt pass.
+``make lint`` and ``make elab`` pass. Not run on this tree: ``make test`` as a whole, ``make
+coverage`` and the mutants.
 
 Not implemented
 ---------------

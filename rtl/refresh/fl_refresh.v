@@ -2,21 +2,22 @@
 // Per rank a tREFI interval timer in DRAM clocks (four per cycle, remainder kept) runs while
 // initialization is done and refresh is enabled, holds in self-refresh, starts when init_done
 // or CTRL.ref_en rises (rank 1 half an interval ahead), again at timer_restart (owed counts
-// kept). Each expiry adds one owed refresh, each REF removes one except the extra ones after
-// a self-refresh exit. ref_force: owed count at the limit P << mode (P = REF.postpone_max, above
-// 8 taken as 8; with P = 0 one is owed from each interval start). ref_req: forced; owed in an
-// idle slot (nothing of the rank queued, or from half the limit owed no queued row hit of the
-// rank and an ACT of it since its last REF), no SRE of it requested; the extra ones open, no hit
-// of the rank queued; or a group open (2x, 4x: REFs since the last mode change not a multiple
-// of 1 << mode, JESD79-4 "Changing Refresh Rate") and nothing of the rank queued. maint_due (to
+// kept). Each expiry adds one owed refresh, each REF removes one except the extra ones after an
+// exit (a REF at the limit always pays). ref_force: owed count at the limit P << mode (P =
+// REF.postpone_max, above 8 taken as 8; with P = 0 one owed from each interval start). ref_req:
+// forced; owed in an idle slot (nothing of the rank queued, or from half the limit no queued
+// row hit of the rank and an ACT of it since its last REF), no SRE of it requested; extra ones
+// open, no hit of the rank queued and nothing of it queued or an ACT of it (or the exit) since
+// its last REF; or a group open (2x, 4x: REFs since the last mode change not a multiple of
+// 1 << mode, JESD79-4 "Changing Refresh Rate") and nothing of the rank queued. maint_due (to
 // fl_power, no power-down): a refresh owed, extra or of an open group, or a ZQCS owed.
 // sre_block (no self-refresh entry): the extra ones, an open group, a ZQCS or a refresh at the
 // limit. ZQ: a ZQCS after REF.zq_interval refreshes (0 or 1: every one) and after every exit,
-// while CTRL.zq_en; the one after an exit once nothing of the rank is queued.
-// Mode (cfg_fgr_mode): interval tREFI >> mode, 1 << mode extra REFs after an exit, owed counts
-// converted (rounded up) at a change. Latency: outputs registered; a REF in cycle t lowers
-// ref_req and maint_due (nothing more owed) in t+1; a queued row hit (or, with no ACT since the
-// REF, any queued entry) in t lowers an unforced ref_req in t+1; ev_refresh one cycle after REF.
+// while CTRL.zq_en (the one after an exit once nothing of the rank is queued). Mode: interval
+// tREFI >> mode, 1 << mode extra REFs after an exit, owed counts converted at a change.
+// Latency: outputs registered; a REF in cycle t lowers ref_req and maint_due (nothing more
+// owed) in t+1; a queued row hit (or, with no ACT since the REF, any queued entry) in t lowers
+// an unforced ref_req in t+1; ev_refresh one cycle after the REF.
 `include "fl_defs.vh"
 module fl_refresh #(
     parameter integer NUM_RANKS = 2,
@@ -224,9 +225,13 @@ module fl_refresh #(
 
             wire start = run_c && !run_reg;
             wire sr_exit = sr_reg && !in_sr;
-            // The first REFs after an exit are the extra ones: they pay no owed refresh.
+            // The first REFs after an exit are the extra ones: they pay no owed refresh. A REF
+            // at the limit pays the owed refresh whatever is open (the extra ones are owed only
+            // before the next self-refresh entry): taken as an extra one it would leave the
+            // count at the limit, and a second forced REF would follow at the end of its tRFC.
             wire extra_open = (extra_reg != {EXTRA_W{1'b0}});
-            wire ref_pays = ref_hit && !extra_open;
+            wire extra_pay = ref_hit && extra_open && !force_reg;
+            wire ref_pays = ref_hit && !extra_pay;
             // A paying REF with nothing owed completes a group ahead of its interval; the next
             // expiries are taken from these REFs before they add an owed refresh.
             wire ref_ahead = ref_pays && (pend_reg == {PEND_W{1'b0}});
@@ -314,7 +319,7 @@ module fl_refresh #(
                     extra_next = {EXTRA_W{1'b0}};
                 end else if (sr_exit) begin
                     extra_next = extra_num_reg;
-                end else if (ref_hit && extra_open) begin
+                end else if (extra_pay) begin
                     extra_next = extra_reg - EXTRA_ONE;
                 end
             end
@@ -350,15 +355,18 @@ module fl_refresh #(
                 zq_req_next = zq_owed_next && (!zq_exit_next || !rank_pend[gr]);
             end
 
-            // ACT of the rank since its last REF: with work of the rank queued, an idle-slot REF
+            // ACT of the rank since its last REF: with work of the rank queued, an unforced REF
             // after a REF waits for one, so that the misses queued during the REF get their
             // rows opened before the next REF (after a REF no row is open, so no queued entry
-            // is a row hit, and without this flag the owed REFs would go back to back).
+            // is a row hit, and without this flag the owed and extra REFs would go back to
+            // back, each requested while the previous one's tRFC runs and so started in the
+            // scheduler before an urgent read that arrives meanwhile reaches the queue). A
+            // self-refresh exit sets it: the first REF after an exit goes under tXSDLL.
             always @* begin
                 act_seen_next = act_seen_reg;
                 if (!run_c || ref_hit) begin
                     act_seen_next = 1'b0;
-                end else if (act_hit) begin
+                end else if (act_hit || sr_exit) begin
                     act_seen_next = 1'b1;
                 end
             end
@@ -366,8 +374,9 @@ module fl_refresh #(
             // Forced at the limit (force_at_reg >= 1); placed in an idle slot otherwise.
             // An owed refresh below the limit is not requested while an SRE of the rank is: it
             // goes into self-refresh with the owed count (JESD79-4 "Refresh Command"). The
-            // extra one only waits for the rank's row hits (none right after the exit, so it
-            // goes under tXSDLL, before the first ACT).
+            // extra ones wait for no queued row hit of the rank and, with work of it queued, an
+            // ACT of it since its last REF (set by the exit: the first goes under tXSDLL,
+            // before the first ACT).
             wire force_next = pend_next >= force_at_reg;
             wire owed_next = pend_next != {PEND_W{1'b0}};
             wire extra_open_next = (extra_next != {EXTRA_W{1'b0}});
@@ -382,10 +391,10 @@ module fl_refresh #(
             // The flag is taken from the cycle after the ACT, when the queues' hit bits show it,
             // and not in the cycle of a REF.
             wire half_next = pend_next >= slot_at_reg;
-            wire slot_next = !rank_pend[gr] ||
-                (half_next && !hit_pend && act_seen_reg && act_seen_next);
+            wire act_slot_next = act_seen_reg && act_seen_next;
+            wire slot_next = !rank_pend[gr] || (half_next && !hit_pend && act_slot_next);
             wire idle_ref_next = owed_next && slot_next && !rank_sre_pend[gr];
-            wire extra_ref_next = extra_open_next && !hit_pend;
+            wire extra_ref_next = extra_open_next && !hit_pend && (!rank_pend[gr] || act_slot_next);
             wire grp_ref_next = grp_open_next && !rank_pend[gr];
 
             always @(posedge clk) begin
