@@ -247,10 +247,47 @@ configurations (seed 291):
   trip above, 4 bursts per round trip give about 2.0 core cycles per B, and one per cycle would
   need WR_OUT of at least 8 at these clocks, more than the statement of work's 4 outstanding
   for this configuration; the test's bound is the round trip at the upper end of each item
-  above over WR_OUT (2.06). Not confirmed: a private copy with one more core cycle on the B
-  path (about 2.25 expected by that reasoning) and one with a gap cycle per burst both still
-  measured about 2.0, so another limit of about one piece per two core cycles may lie
-  downstream (arbiter, write buffer or write queue at this configuration); not localized.
+  above over WR_OUT (2.06).
+
+Where the single beats wait at doorbell-cam (``dv/run.py -c doorbell_cam -t
+test_single_beat_wr --waves``, seed 291; port 0 signals of the FST counted per core cycle over
+380 core cycles of the consecutive-address stream, about bursts 80 to 270; private scripts,
+not in the repository):
+
+============================================== =========================================
+Stage                                          Core cycles (of 380)
+============================================== =========================================
+Piece offered on wr_req_* and not granted      0 (190 pieces granted, each in the cycle
+                                               it is offered)
+Write buffer credit (``wb_credit``) low        0
+B FIFO full                                    0
+W FIFO empty on the core side                  0 (the W beats lead their AW)
+AW word in the AW FIFO and not popped          0
+AW FIFO empty on the core side                 191
+No burst open in the core                      95 (the 4 outstanding bursts waiting for
+                                               their B crossing or their AW crossing)
+============================================== =========================================
+
+Per burst, from its AW handshake (port clock): AW popped 7.2 ns later (AW FIFO crossing),
+piece granted and B pushed 5.0 ns after that (AW pop, W beat into the offer register, grant in
+the cycle it is offered), B handshake 5.8 ns after the push (B FIFO crossing), and the AW four
+bursts later is taken 2.0 ns after that B handshake (the credit at AWREADY): 20.0 ns, 8 core
+cycles for 4 bursts, 2.0 core cycles per B. Nothing downstream of the port holds a piece: the
+limit is WR_OUT = 4 against this round trip. A private copy of ``fl_axi_port_wr.v`` with one
+more core cycle between the B push and the B FIFO (``--replace``, not in the suite) measured
+1.9895: with the other clock phase that the loop then takes, the AW FIFO crossing took 5.2 ns
+instead of 7.2 (the waveform of that copy), so the planted cycle was absorbed by the
+clock-phase quantization of the two crossings (port 2.0 ns, core 2.5 ns). A copy with two more
+core cycles there measured 2.3162 (and failed the test's bound), as the round trip predicts;
+a gap cycle per burst fits in the same way (the core has no burst open in a quarter of the
+cycles).
+A shorter round trip would need the AW pop and the W beat of a single-beat burst in one cycle
+(the walk takes the W beat in the cycle after the AW pop; saving that cycle puts the AW decode
+in front of the beat placement, a longer path at 400 MHz) or fewer synchronizer stages (the
+common cells use two); neither is done. For comparison, the eight-line stream waits at the
+write buffer: over 380 core cycles of it the offered piece waited for ``wb_credit`` in 153, with
+the free-line compare (``lines_ok`` of ``fl_wbuf_ctrl``, 8 lines) low in 194 and the pool credit
+low in 13.
 
 For the idle row-hit read budget of the architecture document the port is cycle 0 (AR popped,
 first piece registered) and the last cycle (ROB line to the first R beat into the R FIFO).
