@@ -211,6 +211,13 @@ lower the owed count. Two changes in ``fl_refresh`` (rules 3, 6 and 7):
 Same run after the change: the REF at 14061 pays (owed 3), no second REF follows, and the
 display read takes 116.0 cycles (ACT 71.6 cycles after its AR).
 
+What the slowest REF-timed reads wait for after the change is the scheduler's order at the end
+of the REF, from the test's command breakdown (not traced): in the 4x port-marked-urgent phase
+of seed 612 (122.4 cycles) the REF is 6.9 cycles before the AR, the first ACT of the display
+read's banks comes at +61.1, but in bank group 3 for another row, so the read's line in that
+bank waits for its PRE and a new ACT (+86.9) and its RD goes at +105.6; in the 4x sideband read
+above the first ACT of its banks comes 13.5 cycles after the end of tRFC4.
+
 Fine-granularity refresh
 ------------------------
 
@@ -503,6 +510,8 @@ Seed   After                            Before
 612    144.0, 136.8, 116.0, 122.4       144.0, 136.8, 162.4 (fails), 96.8
 613    135.2, 135.2, 124.8, 94.4        not run on this tree
 614    136.0, 133.6, 110.4, 118.4       not run on this tree
+615    144.8, 134.4, 134.4, 106.4       not run on this tree
+616    143.2, 154.4, 130.4, 113.6       not run on this tree
 ====== ================================ ============================================
 
 Background utilization of the other five ports 0.59 to 0.65 in every phase. Also run after the
