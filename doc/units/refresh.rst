@@ -215,8 +215,14 @@ What the slowest REF-timed reads wait for after the change is the scheduler's or
 of the REF, from the test's command breakdown (not traced): in the 4x port-marked-urgent phase
 of seed 612 (122.4 cycles) the REF is 6.9 cycles before the AR, the first ACT of the display
 read's banks comes at +61.1, but in bank group 3 for another row, so the read's line in that
-bank waits for its PRE and a new ACT (+86.9) and its RD goes at +105.6; in the 4x sideband read
-above the first ACT of its banks comes 13.5 cycles after the end of tRFC4.
+bank waits for its PRE and a new ACT (+86.9) and its RD goes at +105.6. In the 4x sideband read
+above the first ACT of its banks comes 13.5 cycles after the end of tRFC4; traced (a second
+``--waves`` run of the same seed after the change): both ranks refreshed together (REFs at
+14061 and 14062), the read queue was full from cycle 14074 (``rdq_credit`` of ``fl_arb`` low)
+with entries waiting for the two REFs, and the display read's pieces, offered from 14074 on,
+were granted only as entries left the queue after tRFC4 (14131 to 14137); its first ACT went at
+14139. The read queue has no entry kept for urgent reads; that is the arbiter's and queue's
+admission, not a refresh rule.
 
 Fine-granularity refresh
 ------------------------
