@@ -22,6 +22,13 @@ BUILD      := build
 RTL_F      := rtl/fl_ddrc.f
 TS         := --timescale 1ns/1ps
 export PATH := /usr/local/bin:$(PATH)
+# Compiler cache of Verilator's C++ compile (its makefile runs $(OBJCACHE) $(CXX)), used when
+# ccache is installed, with its cache under build/ (an empty HOME works). The mutation table's
+# copies differ from the unmutated copy in one line and share most object files with it.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE  ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-sw elab test bench synth formal venv clean \
 	mutants pnr gls
@@ -188,6 +195,8 @@ regs: venv
 	$(VPY) rtl/regs/fl_ddrc_regs_gen.py
 
 # MUTANT_JOBS copies at a time (default: one per core; each copy's C++ compile takes two jobs).
+# The unmutated copy builds first; the mutant copies follow and, with the compiler cache,
+# compile only the files that their fault changes.
 MUTANT_JOBS ?= $(shell nproc)
 mutants: venv
 	$(VPY) dv/mutants/run.py -j $(MUTANT_JOBS)

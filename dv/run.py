@@ -214,26 +214,40 @@ def cfg_dir(name):
     return name.replace("-", "_")
 
 
-def _runner(jobs=None):
+def _runner(jobs=None, relative=False):
     """cocotb's Verilator runner without --public-flat-rw: every signal public makes the
     build slow and keeps Verilator from splitting vectors (dv/tb/fl_ddrc_tb.vlt names the
-    signals the testbench reads)."""
+    signals the testbench reads). With relative, the sources and include folders of the
+    repository are given to Verilator relative to the build folder (its working folder):
+    Verilator writes source names into the C++ (assertion messages), so two copies of the
+    tree at different places then generate the same C++ and share compiler cache entries."""
     import cocotb_tools.runner as cr
 
     class FlVerilator(cr.Verilator):
         def _build_command(self):
             cmds = super()._build_command()
             cmds[0] = [a for a in cmds[0] if a != "--public-flat-rw"]
+            if relative:
+                cmds[0] = [_relative_arg(a, str(self.build_dir)) for a in cmds[0]]
             return cmds
 
     cr.MAX_PARALLEL_BUILD_JOBS = jobs or os.cpu_count() or 2
     return FlVerilator()
 
 
+def _relative_arg(arg, build_dir):
+    """A source path or -I folder inside the repository, relative to build_dir."""
+    pre = "-I" if arg.startswith("-I") else ""
+    path = os.path.realpath(arg[len(pre):]) if os.path.isabs(arg[len(pre):]) else ""
+    if (path + os.sep).startswith(os.path.realpath(REPO) + os.sep):
+        return pre + os.path.relpath(path, os.path.realpath(build_dir))
+    return arg
+
+
 def build(name, args, jobs=None):
     cfg = FlCfg(name)
     bdir = os.path.join(args.build_root, cfg_dir(name))
-    r = _runner(jobs)
+    r = _runner(jobs, getattr(args, "relative_paths", False))
     build_args = ["--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint",
                   "-Wno-style", "--timescale", "1ns/1ps", "-O3"]
     if args.coverage:
@@ -434,8 +448,8 @@ def run_jobs(jobs, configs, args):
     results = []
     to_build = [c for c in configs if any(j[0] == c for j in jobs)]
     # The configurations build in parallel, sharing the cores (Verilator's own step is
-    # single-threaded, the C++ compile is not).
-    per = max(1, (os.cpu_count() or 2) // max(1, len(to_build)))
+    # single-threaded, the C++ compile is not), or args.build_jobs compile jobs each.
+    per = args.build_jobs or max(1, (os.cpu_count() or 2) // max(1, len(to_build)))
     ready = []
     building = {}
 
@@ -495,6 +509,8 @@ def main():
     ap.add_argument("-t", "--tests", default="")
     ap.add_argument("-j", "--jobs", type=int, default=max(2, os.cpu_count() or 2),
                     help="simulations in parallel (default: one per core)")
+    ap.add_argument("--build-jobs", type=int, default=0, help="C++ compile jobs of each "
+                    "configuration's build (default: the cores shared by the builds)")
     ap.add_argument("--seed", type=int, default=None, help="override every test's seed")
     ap.add_argument("--no-build", action="store_true")
     ap.add_argument("--no-model-tests", action="store_true")

@@ -119,14 +119,20 @@ def one(job):
     spec = importlib.util.spec_from_file_location("fl_dv_run", os.path.join(dest, "dv/run.py"))
     flrun = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(flrun)
+    # Source paths relative to the build folder: every copy then generates the same C++ for
+    # the modules its fault does not touch, and a compiler cache (OBJCACHE=ccache, see the
+    # Makefile) serves those object files from the first copy built.
     args = argparse.Namespace(build_root=os.path.join(dest, "build/sim"), coverage=False,
-                              waves=False, trace_build=False, extra=[], replace=[])
+                              waves=False, trace_build=False, extra=[], replace=[],
+                              relative_paths=True)
     try:
-        flrun.build(job["config"], args, BUILD_JOBS)
+        flrun.build(job["config"], args, job.get("build_jobs", BUILD_JOBS))
     except Exception as e:  # a build error is never a kill
         for t in job["tests"]:
             out(t, "error", f"build: {type(e).__name__}: {str(e)[:200]}")
         return
+    with lock:
+        print(json.dumps({"built": job["config"]}), flush=True)
     seeds = {t: s for t, s, _ in flrun.TESTS}
 
     def sim(spec_t):
@@ -177,23 +183,42 @@ def formal(dest, spec_t, out):
         out(spec_t, "pass", "all tasks passed", dt)
 
 
-def spawn(job, timeout):
-    """Runs one() in a new session; on a wall-clock time-out the whole session is killed."""
+def spawn(job, timeout, built=None, wait_for=None):
+    """Runs one() in a new session; on a wall-clock time-out the whole session is killed.
+    built (an Event) is set once the copy's build is done or the copy has ended; the copy
+    starts only once wait_for (an Event) is set."""
+    if wait_for is not None:
+        wait_for.wait()
     log = os.path.join(ROOT, f"{job['id']}.log")
     t0 = time.time()
+    lines = []
     with open(log, "w") as lf:
         p = subprocess.Popen([sys.executable, os.path.abspath(__file__), "--one",
                               json.dumps(job)], stdout=subprocess.PIPE, stderr=lf, text=True,
                              start_new_session=True, cwd=REPO)
+
+        def read():
+            for line in p.stdout:
+                lines.append(line)
+                if built is not None and line.startswith('{"built"'):
+                    built.set()
+        reader = threading.Thread(target=read, daemon=True)
+        reader.start()
         try:
-            stdout, _ = p.communicate(timeout=timeout)
+            p.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(p.pid, signal.SIGKILL)
-            p.communicate()
+            p.wait()
+            reader.join()
+            if built is not None:
+                built.set()
             return job, {t: ("error", f"wall-clock time-out {timeout} s") for t in job["tests"]}, \
                 time.time() - t0
+        reader.join()
+    if built is not None:
+        built.set()
     got = {}
-    for line in stdout.splitlines():
+    for line in lines:
         try:
             d = json.loads(line)
         except ValueError:
@@ -239,17 +264,28 @@ def main():
         for r in rows:
             r["test"] = ",".join(t for t, _, cf in flrun.TESTS if r["config"] in cf)
     jobs = []
-    for cfg in sorted({r["config"] for r in rows}):
+    cfgs = sorted({r["config"] for r in rows})
+    for cfg in cfgs:
         tests = sorted({t for r in rows if r["config"] == cfg for t in r["test"].split(",")})
-        # The unmutated copy runs many tests; half the jobs' worth run side by side.
+        # The unmutated copy runs many tests; half the jobs' worth run side by side. Its build
+        # runs before any mutant copy's, on the cores of the copies that wait for it.
         jobs.append({"id": "base-" + cfg, "config": cfg, "tests": tests,
-                     "sim_jobs": max(1, a.jobs // 2)})
+                     "sim_jobs": max(1, a.jobs // 2),
+                     "build_jobs": max(BUILD_JOBS, a.jobs // len(cfgs))})
     for r in rows:
         jobs.append({"id": r["id"], "config": r["config"], "tests": r["test"].split(","),
                      "file": r["file"], "old": r["old"], "new": r["new"]})
+    # A mutant copy starts once the unmutated copy of its configuration is built: with a
+    # compiler cache (OBJCACHE=ccache) it then compiles only the files its fault changes.
+    built = {cfg: threading.Event() for cfg in cfgs}
     done = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, a.jobs)) as ex:
-        futs = [ex.submit(spawn, j, a.timeout) for j in jobs]
+        futs = []
+        for j in jobs:
+            ev = built[j["config"]]
+            base = j["id"].startswith("base-")
+            futs.append(ex.submit(spawn, j, a.timeout, ev if base else None,
+                                  None if base else ev))
         for f in concurrent.futures.as_completed(futs):
             job, res, dt = f.result()
             done[job["id"]] = (res, dt)
