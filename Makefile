@@ -13,6 +13,7 @@
 #   make coverage  line, branch, toggle and cover-point report of the last make test run
 #   make mutants   the mutation table, each planted fault in a copy against its test
 #   make regs      C header, IP-XACT and register tables from rtl/regs/fl_ddrc_regs.rdl
+#                  (make lint checks that they match it)
 SHELL      := /bin/bash
 CONFIGS    ?= camera_soc doorbell_cam
 PYTHON     ?= $(shell command -v python3.11 || command -v python3)
@@ -30,8 +31,8 @@ export OBJCACHE  ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw elab test bench synth formal venv clean \
-	mutants pnr gls
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-regs elab test bench synth \
+	formal venv clean mutants pnr gls
 .PHONY: coverage coverage-run regs
 
 all: lint elab test
@@ -43,7 +44,11 @@ $(VENV)/.done: dv/requirements.txt
 
 venv: $(VENV)/.done
 
-lint: lint-verilator lint-slang lint-format lint-sw
+lint: lint-verilator lint-slang lint-format lint-sw lint-regs
+
+# The generated register outputs (make regs) match their description and generator.
+lint-regs: venv
+	$(VPY) rtl/regs/fl_ddrc_regs_gen.py --check
 
 lint-sw:
 	@mkdir -p $(BUILD)/sw
