@@ -99,6 +99,9 @@ TESTS = [
     ("test_sr_clock_stop", 351, CONFIGS),
     # Register description (rtl/regs/fl_ddrc_regs.rdl) and register-file error paths.
     ("test_regmap_rdl", 271, CONFIGS),
+    ("test_regmap_rw", 271, CONFIGS),
+    ("test_regmap_pprot", 271, CONFIGS),
+    ("test_regmap_unmap", 271, CONFIGS),
     ("test_init_errors", 281, CONFIGS),
     ("test_ctrlupd_forced", 291, CONFIGS),
     ("test_ecc_log", 301, CONFIGS),

@@ -1,6 +1,11 @@
 """Every register of the register description (rtl/regs/fl_ddrc_regs.rdl, compiled here with
 systemrdl-compiler for the configuration) against the register file over APB, with the rules of
-doc/registers.rst:
+doc/registers.rst. The rules are split over four simulations that run side by side, each from
+its own reset (every APB access costs the same simulated time, so each holds about a quarter of
+the accesses): this module (reset values, RO, W1C, non-secure and secure writes, W1P, tREFI = 0
+at init_start, traffic and PERF_CTRL.snapshot), test_regmap_rw (RW fields),
+test_regmap_pprot (reads with every PPROT value) and test_regmap_unmap (unmapped and
+unaligned addresses); FlRegmapRdlTest.PARTS names the rules a module runs. The rules:
 - the model's constants (dv/model/fl_regmap.py) agree with the description's offsets and resets;
 - reset values: every described bit of every register, before initialization;
 - RW fields: two patterns written and read back, then a write with a random PSTRB (only the
@@ -35,9 +40,16 @@ PERF_CYCLE_SLACK = 40  # two APB writes cross the clock domains at different poi
 PERF_WAIT_STEPS = 100
 
 
+# The rules before initialization, in the order they run; a module runs those of its PARTS.
+# Each rule leaves the registers it wrote at their reset values and IRQ_RAW.apb_err clear.
+PRE_INIT = ("reset", "rw", "ro", "w1c", "prot_write", "prot_read", "unmapped", "w1p")
+
+
 @pyuvm.test()
 class FlRegmapRdlTest(FlBaseTest):
     SEED = 271
+    # Rules of this module: PRE_INIT names, "init" (tREFI = 0 at init_start) and "traffic".
+    PARTS = ("reset", "ro", "w1c", "prot_write", "w1p", "init", "traffic")
 
     def configure(self, tb):
         tb.stall = 0.1
@@ -47,20 +59,26 @@ class FlRegmapRdlTest(FlBaseTest):
         self.logger.error(msg)
 
     async def bring_up(self, start=True):
+        unknown = set(self.PARTS) - set(PRE_INIT) - {"init", "traffic"}
+        if unknown:
+            raise FlTestFailure(f"PARTS names no rule: {', '.join(sorted(unknown))}")
         self.errors = []
         self.regs = rd.registers(self.cfg)
         self.by_name = {r.name: r for r in self.regs}
         self.check_model_constants()
-        await self.check_reset_values()
-        await self.check_rw()
-        await self.check_ro()
-        await self.check_w1c()
-        await self.check_pprot()
-        await self.check_unmapped()
-        await self.check_w1p_before_init()
+        checks = {"reset": self.check_reset_values, "rw": self.check_rw, "ro": self.check_ro,
+                  "w1c": self.check_w1c, "prot_write": self.check_prot_write,
+                  "prot_read": self.check_prot_read, "unmapped": self.check_unmapped,
+                  "w1p": self.check_w1p_before_init}
+        for part in PRE_INIT:
+            if part in self.PARTS:
+                await checks[part]()
         if self.errors:
             raise FlTestFailure(f"{len(self.errors)} register errors before initialization:\n"
                                 + "\n".join(self.errors[:24]))
+        if "init" not in self.PARTS:
+            await super().bring_up(start)
+            return
         # tREFI = 0 in the shadow set: refused at init_start, the reset set stays active.
         refi = self.by_name[f"T_SHADOW{rm.T_INDEX['REFI']}"]
         await self.apb.write(rm.IRQ_RAW, 0xFFFFFFFF)
@@ -232,7 +250,8 @@ class FlRegmapRdlTest(FlBaseTest):
             self.err("IRQ_STATUS not 0 after the clear")
         await apb.write(rm.IRQ_EN, 0)
 
-    async def check_pprot(self):
+    async def check_prot_write(self):
+        """Writes with PPROT[1] = 1 refused; writes with PPROT[0] or PPROT[2] served."""
         apb = self.apb
         for r in self.rw_registers():
             rw = r.mask(rd.RW)
@@ -242,6 +261,17 @@ class FlRegmapRdlTest(FlBaseTest):
                                (before ^ rw) & ~r.mask(rd.W1P), prot=PPROT_NONSECURE)
             if await apb.read(rd_at) != before:
                 self.err(f"non-secure write changed {r.name}")
+        scrub = self.by_name["SCRUB"]
+        for prot in (PPROT_PRIVILEGED, PPROT_INSTRUCTION, PPROT_PRIVILEGED | PPROT_INSTRUCTION):
+            e = await apb.write(scrub.offset, 0x123 + prot, prot=prot, check=False)
+            got = await apb.read(scrub.offset)
+            if e or got != 0x123 + prot:
+                self.err(f"secure write with PPROT {prot:#x}: PSLVERR {e}, SCRUB {got:#x}")
+        await apb.write(scrub.offset, scrub.reset)
+
+    async def check_prot_read(self):
+        """Reads with PPROT[1] = 1, alone and with PPROT[0] or PPROT[2], served."""
+        apb = self.apb
         for prot in (PPROT_NONSECURE, PPROT_NONSECURE | PPROT_PRIVILEGED,
                      PPROT_NONSECURE | PPROT_INSTRUCTION):
             for r in self.regs:
@@ -254,13 +284,6 @@ class FlRegmapRdlTest(FlBaseTest):
                              f"(secure read {want:#010x}); the register map refuses only "
                              f"non-secure writes")
                     break
-        scrub = self.by_name["SCRUB"]
-        for prot in (PPROT_PRIVILEGED, PPROT_INSTRUCTION, PPROT_PRIVILEGED | PPROT_INSTRUCTION):
-            e = await apb.write(scrub.offset, 0x123 + prot, prot=prot, check=False)
-            got = await apb.read(scrub.offset)
-            if e or got != 0x123 + prot:
-                self.err(f"secure write with PPROT {prot:#x}: PSLVERR {e}, SCRUB {got:#x}")
-        await apb.write(scrub.offset, scrub.reset)
 
     async def check_unmapped(self):
         apb = self.apb
@@ -337,6 +360,13 @@ class FlRegmapRdlTest(FlBaseTest):
                      f"writes (+-{PERF_CYCLE_SLACK})")
 
     async def body(self):
+        if "traffic" in self.PARTS:
+            await self.traffic()
+        if self.errors:
+            raise FlTestFailure(f"{len(self.errors)} register errors:\n"
+                                + "\n".join(self.errors[:24]))
+
+    async def traffic(self):
         g = self.gen
         cfg = self.cfg
         bursts = []
@@ -366,6 +396,3 @@ class FlRegmapRdlTest(FlBaseTest):
             self.err(f"CTRL after timing_apply {after:#010x}, expected {ctrl:#010x}")
         if not st & (1 << 6):
             self.err(f"STATUS.timing_apply not pending after CTRL.timing_apply ({st:#x})")
-        if self.errors:
-            raise FlTestFailure(f"{len(self.errors)} register errors:\n"
-                                + "\n".join(self.errors[:24]))
