@@ -45,15 +45,20 @@ make bench    # the performance measurements, both configurations
 ```
 
 `.ci/run` runs `make lint` (Verilator -Wall and slang on both configurations, Verible format,
-the C driver), `make elab` (Yosys: no latch, loop, undriven or multiply driven net), `make test`,
-`make coverage` (line, branch and cover-point report of that test run), `make formal`
-(SymbiYosys proofs) and `make mutants` (the mutation table). The stages share the cores: lint
-and elab of the two configurations run side by side (`make -j -k -O lint elab`), `make formal`
-runs beside `make test` (two tasks at a time, `FORMAL_JOBS`; alone it runs one per core), the
-suite starts each configuration's simulations when its build is done, longest first
-(`dv/sim_seconds.tsv`), with the model unit tests and the write buffer's testbench beside it,
-`make coverage` runs beside `make mutants`, and that builds and runs one copy per core
-(`MUTANT_JOBS`). Outside CI: `make regs`
+the C driver, the generated register outputs against `make regs`), `make elab` (Yosys: no
+latch, loop, undriven or multiply driven net), `make test`, `make coverage` (line, branch and
+cover-point report of that test run), `make formal` (SymbiYosys proofs) and `make mutants` (the
+mutation table). The stages share the cores: lint and elab of the two configurations run side
+by side (`make -j -k -O lint elab`); then `make test`, `make formal` (two tasks at a time,
+`FORMAL_JOBS`; alone it runs one per core) and `make mutants` (three copies at a time,
+`MUTANT_JOBS`; alone one per core) start together, and `make coverage` follows `make test`.
+The suite starts each configuration's simulations when its build is done, longest first
+(`dv/sim_seconds.tsv`), with the model unit tests and the write buffer's testbench beside it.
+Verilator's C++ compile goes through ccache when it is installed (`.ci/run` installs it; cache
+in `build/ccache`): the mutation table builds its unmutated copy first, and a mutant copy then
+compiles only the files its fault changes (1 to 5 of 32 files for 18 of the 30 rows; the other
+12 change the model's header, which every file includes).
+Outside CI: `make regs`
 regenerates the C header, the IP-XACT component and the register tables from the SystemRDL
 description; `make synth`, `make pnr` and `make gls` are the sign-off flow (`doc/signoff.rst`).
 
@@ -226,7 +231,12 @@ points of procedural code (a block of statements entered); branch, each arm of a
 `case`; toggle, each bit of each design signal and port up to 256 bits wide (Verilator's
 `--coverage-max-width`) in each direction, 0 to 1 and 1 to 0 (the testbench and the checkers
 are not instrumented, `dv/coverage/fl_coverage.vlt`). Line and branch have the statement of
-work's 90 % target; toggle has none and is reported only. A whole `make test` with toggle points took 15 minutes in the run above.
+work's 90 % target; toggle has none and is reported only. Toggle points make a doorbell-cam
+simulation about 27 % slower: `test_bw_regulator` 284.6 s against 221.6 s and the whole register
+walk (the former single `test_regmap_rdl`, 216,636 core cycles) 622.9 s against 491.3 s, each
+pair run side by side on the same loaded machine from builds with and without
+`--coverage-toggle`; the generated C++ grows from 29.9 MB to 54.7 MB. Not measured at
+camera-soc.
 
 Synthesis and layout (`doc/signoff.rst` has the details and what each run used): `make pnr`
 fails (three doorbell-cam units routed with BC hold misses, one stopped in detailed routing,
@@ -340,16 +350,22 @@ Built but not landed, not built, or limits found:
   single-row re-runs; the full table ran in the `.ci/run` below.
 - Register description: the generated C header and IP-XACT carry camera-soc reset values only;
   IP-XACT shows write-1-to-pulse fields as read-write volatile; `test_regmap_rdl` does not check
-  reserved bits; `make regs`'s `--check` does not run in CI.
+  reserved bits.
 - Performance counters: the register map does not define a row hit or miss; the RTL counts every
   queued entry that saw its row closed as a miss.
-- `.ci/run` takes longer than the statement of work's aim of half an hour: 72 minutes in the `.ci/run` of 6c40c33, which passed. Its
-  stages share the cores (lint and elab side by side, `make formal` beside `make test`, the
-  suite's simulations longest first with the write buffer's testbench beside them, `make
-  coverage` beside `make mutants`, one mutant copy per core); `make test` alone took 46.6
-  minutes, 26 of them for `test_regmap_rdl` at camera-soc (every register read and written
-  over the 100 MHz APB in the instrumented camera-soc model), which started late because the
-  recorded durations (`dv/sim_seconds.tsv`) held doorbell-cam figures only; the file now holds
-  that run's figures, so it starts first (not yet timed in a `.ci/run`).
+- `.ci/run` took 72 minutes in the `.ci/run` of 6c40c33 (which passed), against the statement of
+  work's aim of half an hour; `make test` alone took 46.6 minutes there, 26 of them for
+  `test_regmap_rdl` at camera-soc, and `make mutants` 1,187 s after it (each copy's build about 7
+  minutes). Changed since, measured in pieces on a machine shared with layout runs (load 40 to 70 on
+  8 cores), not timed as a whole `.ci/run`: the register walk runs as four simulations side by side
+  (`test_regmap_rdl`, `test_regmap_rw`, `test_regmap_pprot`, `test_regmap_unmap`: 62.6k (estimated),
+  46.6k, 60.0k and 55.8k core cycles at camera-soc, on an earlier camera-soc build of main, against
+  220.8k for the single test); `make mutants` compiles through ccache and starts beside `make test`
+  (`dv/mutants/run.py -j 1`, one copy at a time from an empty cache: 3,898 s, 29 killed, 1 waived;
+  the unmutated copy 397 s with its 23 tests, a mutant copy 42 to 234 s; 18 of the 30 faults
+  recompile 1 to 5 of 32 files, the other 12 change the model's header and recompile most; 601 of
+  992 compiles served by the cache); `make formal` runs beside the suite as before and `make
+  coverage` follows it. The longest path left is the camera-soc build (about 24 minutes in that run)
+  followed by `test_bw_regulator` at camera-soc (864 s there).
 - Next-release features not built: per-bank refresh, a second channel with interleaving,
   inline ECC.
