@@ -540,6 +540,12 @@ by a planted fault: the DFI command unit gives the column command its phase and 
 command on the same phase, so at one rank such a fault shows as a missing command (device
 model), and a camera-soc fault run was not made.
 
+Register walk in four simulations: one copy of ``fl_regs.v`` with four planted faults
+(``dv/run.py --replace``, doorbell-cam) fails each of them on its own fault, with its rule's
+message: a write to the RO register HW_CFG not refused (test_regmap_rdl), byte 0 of HIST not
+written (test_regmap_rw), reads with PPROT 0x3 refused (test_regmap_pprot), the unmapped word
+0xFFC served (test_regmap_unmap).
+
 Bank machines' low-power state rule (``fl_bank_lp_chk``, bound into ``fl_bank`` by
 ``fl_ctrl_bind``): with each rank's power-down and self-refresh state kept from the command bus
 alone, no bank of a rank in either state may report RD, WR, ACT or PRE, the rank no REF, MRS or
