@@ -15,8 +15,9 @@ Files: ``rtl/regs/fl_regs.v`` (decode, storage, timing set, interrupts), ``fl_re
 ECC logs), ``fl_regs_ecc_log.v`` (one ECC log), ``fl_apb_cdc.v`` (APB crossing).
 The register description ``fl_ddrc_regs.rdl`` (SystemRDL) is the machine-readable register map:
 ``make regs`` (``fl_ddrc_regs_gen.py``) generates the C header, the IP-XACT component
-``fl_ddrc_regs.xml`` and the register tables of ``doc/registers.rst`` from it, and
-``test_regmap_rdl`` checks the register file against it.
+``fl_ddrc_regs.xml`` and the register tables of ``doc/registers.rst`` from it (``make lint``
+checks that they match it), and ``test_regmap_rdl`` with ``test_regmap_rw``,
+``test_regmap_pprot`` and ``test_regmap_unmap`` checks the register file against it.
 
 Interfaces
 ----------
