@@ -13,6 +13,7 @@
 #   make coverage  line, branch, toggle and cover-point report of the last make test run
 #   make mutants   the mutation table, each planted fault in a copy against its test
 #   make regs      C header, IP-XACT and register tables from rtl/regs/fl_ddrc_regs.rdl
+#                  (make lint checks that they match it)
 SHELL      := /bin/bash
 CONFIGS    ?= camera_soc doorbell_cam
 PYTHON     ?= $(shell command -v python3.11 || command -v python3)
@@ -22,9 +23,16 @@ BUILD      := build
 RTL_F      := rtl/fl_ddrc.f
 TS         := --timescale 1ns/1ps
 export PATH := /usr/local/bin:$(PATH)
+# Compiler cache of Verilator's C++ compile (its makefile runs $(OBJCACHE) $(CXX)), used when
+# ccache is installed, with its cache under build/ (an empty HOME works). The mutation table's
+# copies differ from the unmutated copy in one line and share most object files with it.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE  ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw elab test bench synth formal venv clean \
-	mutants pnr gls
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-regs elab test bench synth \
+	formal venv clean mutants pnr gls
 .PHONY: coverage coverage-run regs
 
 all: lint elab test
@@ -36,7 +44,11 @@ $(VENV)/.done: dv/requirements.txt
 
 venv: $(VENV)/.done
 
-lint: lint-verilator lint-slang lint-format lint-sw
+lint: lint-verilator lint-slang lint-format lint-sw lint-regs
+
+# The generated register outputs (make regs) match their description and generator.
+lint-regs: venv
+	$(VPY) rtl/regs/fl_ddrc_regs_gen.py --check
 
 lint-sw:
 	@mkdir -p $(BUILD)/sw
@@ -188,6 +200,8 @@ regs: venv
 	$(VPY) rtl/regs/fl_ddrc_regs_gen.py
 
 # MUTANT_JOBS copies at a time (default: one per core; each copy's C++ compile takes two jobs).
+# The unmutated copy builds first; the mutant copies follow and, with the compiler cache,
+# compile only the files that their fault changes.
 MUTANT_JOBS ?= $(shell nproc)
 mutants: venv
 	$(VPY) dv/mutants/run.py -j $(MUTANT_JOBS)

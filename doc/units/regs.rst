@@ -22,8 +22,9 @@ Each block decodes its own offsets and returns dec_rw, dec_ro and its read word;
 ORs the decodes, refuses the access and registers the answer.
 The register description ``fl_ddrc_regs.rdl`` (SystemRDL) is the machine-readable register map:
 ``make regs`` (``fl_ddrc_regs_gen.py``) generates the C header, the IP-XACT component
-``fl_ddrc_regs.xml`` and the register tables of ``doc/registers.rst`` from it, and
-``test_regmap_rdl`` checks the register file against it.
+``fl_ddrc_regs.xml`` and the register tables of ``doc/registers.rst`` from it (``make lint``
+checks that they match it), and ``test_regmap_rdl`` with ``test_regmap_rw``,
+``test_regmap_pprot`` and ``test_regmap_unmap`` checks the register file against it.
 
 Interfaces
 ----------
