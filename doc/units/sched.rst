@@ -12,14 +12,70 @@ Timing comes from ``fl_bank``'s readiness flags plus the back-to-back checks bel
 row-hit-first with aging and urgent reads, watermark write drain, and the adaptive history
 arbiter of "Adaptive History-Based Memory Schedulers for Modern Processors".
 
-Files (``rtl/sched/``): ``fl_sched.v`` (top, served queue, back-to-back codes, command bus
-registers), ``fl_sched_queue.v`` (stage 1 per queue), ``fl_sched_group.v`` (stage 1, the best
-column candidate per command group), ``fl_sched_bsum.v`` (per-bank summaries),
-``fl_sched_maint.v`` (stage 1 for refresh, ZQ, power and init), ``fl_sched_colpick.v`` and
-``fl_sched_colq.v`` (stage 2, column: ranks the group candidates), ``fl_sched_rowpick.v`` and
-``fl_sched_rcmd.v`` (stage 2, row), ``fl_sched_hist.v`` (history and mix monitor),
-``fl_sched_oldest.v`` (age-matrix pick), ``fl_sched_tables.vh`` (generated constant tables,
-``gen/fl_sched_tables.py``).
+Files (``rtl/sched/``, list ``sched.f``): ``fl_sched.v`` (top: parameter checks, mode decode,
+the three blocks below and the status outputs), ``fl_sched_serve.v`` (served queue: write drain
+and read/write turnaround), ``fl_sched_cand.v`` (stage 1: both queues' candidates, per-bank
+summaries, maintenance, rank masks, age-limit prescaler), ``fl_sched_queue.v`` (stage 1 per
+queue), ``fl_sched_group.v`` (stage 1, the best column candidate per command group),
+``fl_sched_bsum.v`` (per-bank summaries), ``fl_sched_maint.v`` (stage 1 for refresh, ZQ, power
+and init), ``fl_sched_pick.v`` (stage 2 and the command bus registers), ``fl_sched_b2b.v``
+(back-to-back codes), ``fl_sched_colpick.v`` and ``fl_sched_colq.v`` (stage 2, column: ranks the
+group candidates), ``fl_sched_rowpick.v`` and ``fl_sched_rcmd.v`` (stage 2, row),
+``fl_sched_hist.v`` (history and mix monitor), ``fl_sched_oldest.v`` (age-matrix pick),
+``fl_sched_tables.vh`` (generated constant tables, ``gen/fl_sched_tables.py``).
+
+Block structure
+~~~~~~~~~~~~~~~
+
+================== =========================================================================
+Instance           Contents
+================== =========================================================================
+``u_serve``        ``fl_sched_serve``: drain, read-turn and WR/RD budget registers, served
+                   queue (side_wr, serve_rq, serve_wq), registered; counts the WRs and RDs of
+                   the command bus
+``u_cand``         ``fl_sched_cand``, stage 1: ``u_rq`` and ``u_wq`` (``fl_sched_queue``,
+                   each with ``fl_sched_group``), ``u_bsum`` (``fl_sched_bsum``), ``u_maint``
+                   (``fl_sched_maint``); the per-rank stop, live and urgent-read masks, the
+                   age-limit prescaler and the registered ``wq_fill_rd`` flags
+``u_pick``         ``fl_sched_pick``, stage 2: ``u_b2b`` (``fl_sched_b2b``), ``u_colpick``
+                   (``fl_sched_colpick`` with two ``fl_sched_colq``), ``u_hist``
+                   (``fl_sched_hist``), ``u_rowpick`` (``fl_sched_rowpick`` with
+                   ``fl_sched_rcmd``); the PRE and PREA candidates the column pick avoids; the
+                   command bus registers, which ``u_serve`` and ``u_cand`` observe
+================== =========================================================================
+
+Equivalence of the block split
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The blocks above replaced a single 1,008-line ``fl_sched`` with the same logic moved into
+submodules; no register was renamed, only moved down the hierarchy (``drain_reg`` became
+``u_serve.drain_reg``, ``u_rq`` became ``u_cand.u_rq``, ``col_valid_reg`` became
+``u_pick.col_valid_reg``, the back-to-back code registers ``u_pick.u_b2b.*``). What was run:
+
+- ``eqy`` between the previous ``fl_sched`` (gold) and the split one (gate), both read with
+  ``read_slang`` and flattened with ``prep -flatten -top fl_sched``, at the parameters of
+  ``syn/unit_params.py``. Every flip-flop of the gold netlist was matched by an explicit
+  ``gold-match`` to its moved name in the gate, one to one (132 at doorbell-cam, 165 at
+  camera-soc); wires of equal name were matched by default. eqy cuts both netlists at the
+  matched nets, so a matched register is a free input of equal value in gold and gate, and
+  nothing is assumed of its initial state; each partition is proved with strategy ``sby``
+  (engine ``abc pdr``, x-propagation on: a register whose output feeds back inside its own
+  partition starts from any value in the gate and from x in the gold, which matches any gate
+  value). Doorbell-cam: all 530 partitions proved, eqy PASS (35 minutes on the shared
+  machine). Camera-soc: stopped unfinished after 36 minutes, with 156 of 994 partitions
+  proved and none failed (the queue partitions of 32 entries take minutes each), so the split
+  is not proved at camera-soc; the test below is the evidence there.
+- The strategy ``sat`` (Yosys ``sat -tempinduct -set-init-undef -set-def-formal``, eqy's
+  default) is not relied on: with a fault planted in a copy of the gate (``count_x <= lo_x``
+  made ``<`` in ``fl_sched_serve``) it reported the partition of ``drain_reg`` equivalent,
+  while ``abc pdr`` found the difference in that partition and in the one of
+  ``turn_cnt_reg``.
+- The suite's tests on both versions, same seeds: ``dv/run.py -c doorbell_cam -t test_smoke,
+  test_random,test_sched_policy,test_race_table,test_qos_sched,test_row_policy,
+  test_mut_inorder,test_refresh_postpone8`` passed with the same 19 figures and the same
+  functional coverage (83 of 104 bins of this subset) on both; ``test_perf_adaptive`` at
+  camera-soc passed with the figures of the previous version (in-order 0.2761, row-hit-first
+  0.6660, adaptive 0.7042 data-bus utilization, gain 2.55).
 
 Interfaces
 ----------
