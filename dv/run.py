@@ -167,6 +167,9 @@ KNOWN_FAIL = {
          "per bank when its row opens, and tRC per row visit bounds read utilization near 0.65",
          r"FlTestFailure: DFI read-data utilization 0\.\d+ below the target 0\.85"),
 }
+# Plusargs of one test: the Q-channel checker's device reset rule (fl_power_qch_chk r_*) holds
+# only for a channel whose QREQn is low from reset, which test_qch_reset_rule sets up.
+TEST_PLUSARGS = {"test_qch_reset_rule": ["+fl_qch_reset_rule"]}
 MODEL_TESTS = ["dv/tests/test_model_ddr4.py", "dv/tests/test_model_secded.py",
                "dv/tests/test_model_ref.py", "dv/tests/test_model_fgr.py",
                "dv/tests/test_model_freq.py", "dv/tests/test_model_bw.py"]
@@ -294,7 +297,7 @@ def run_one(name, test, seed, args):
     env = {"FL_CFG": cfg_dir(name), "FL_SEED": str(seed), "PYTHONPATH": REPO,
            "PYTHONWARNINGS": "ignore::DeprecationWarning", "PYTHONUNBUFFERED": "1"}
     os.environ["PYTHONPATH"] = REPO + os.pathsep + os.environ.get("PYTHONPATH", "")
-    plus = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    plus = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + TEST_PLUSARGS.get(test, [])
     if args.coverage:
         plus.append(f"+verilator+coverage+file+{os.path.join(tdir, 'coverage.dat')}")
     t0 = time.time()

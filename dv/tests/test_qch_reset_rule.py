@@ -1,10 +1,10 @@
 """Device reset rule of the AMBA Low Power Interface Specification (Q-Channel, device reset),
-checked by the bound Q-channel checker in every test, here with a port whose QREQn is low from
-reset: QACCEPTn and QDENY low while the controller is in reset, and
-the interface in Q_STOPPED when reset ends with QREQn low. Port 0's QREQn is low before the
-resets and stays low through bring-up; the other channels' QREQn are high (Q_EXIT at reset exit,
-then Q_RUN). Then port 0's QREQn rises: QACCEPTn must rise and a read through port 0 completes
-with the right data (scoreboard)."""
+checked by the bound Q-channel checker (its r_* rules, on with +fl_qch_reset_rule, which
+dv/run.py passes to this test) with a port whose QREQn is low from reset: QACCEPTn and QDENY
+low while the controller is in reset, and the interface in Q_STOPPED when reset ends with QREQn
+low. Port 0's QREQn is low before the resets and stays low through bring-up; the other
+channels' QREQn are high (Q_EXIT at reset exit, then Q_RUN). Then port 0's QREQn rises:
+QACCEPTn must rise and a read through port 0 completes with the right data (scoreboard)."""
 
 import pyuvm
 from cocotb.triggers import ClockCycles
