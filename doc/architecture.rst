@@ -37,6 +37,69 @@ Block diagram
                           +--------------------------------------------------------+
                                                                  APB clock (100 MHz)
 
+Subsystems
+----------
+
+``fl_ddrc`` (``rtl/top/fl_ddrc.v``) holds the integrator's ports, the core and APB reset
+synchronizers, the controller-level clock gate (``u_unit_cg``, ``unit_clk``), the controller
+Q-channel synchronizer, the register file (``u_regs``), the power manager (``u_power``) and four
+subsystems, each a module of wiring and glue cells around its units, so that each can be
+synthesized, timed and closed alone (``syn/unit_params.py`` lists the units inside them):
+
+==================== =================== ==================================================
+Instance             Module              Contents
+==================== =================== ==================================================
+``g_port[p].u_port`` ``fl_ddrc_port``    one AXI4 port: port reset synchronizer, core reset
+                                         on the port clock, clock gate of the port's core
+                                         side, ``fl_axi_port`` (``u_axi_port``), the
+                                         BVALID/RVALID reset mask, wake and QREQn
+                                         synchronizers on the core clock
+``u_req``            ``fl_ddrc_req``     requester side on ``unit_clk``: scrubber and
+                                         training requester, bandwidth regulators, read
+                                         admission, port arbiter, read reorder buffer
+``u_queue``          ``fl_ddrc_queue``   queue side on ``unit_clk``: read and write address
+                                         mappers, write data buffer, read and write queues
+``u_cmd``            ``fl_ddrc_cmd``     command and DFI side: scheduler, bank machines and
+                                         timing checker, refresh and ZQ, DFI datapath, init
+                                         and training sequencer, each on its own clock gate
+==================== =================== ==================================================
+
+Where the units sit follows the wiring between them:
+
+- The request side is two subsystems, not one: the scrubber, regulators, admission, arbiter,
+  mappers, buffer, queues and ROB in one module took 782 lines of ports and connections, past
+  the coding standard's limit of about 600; cut between the arbiter's grant registers and the
+  mappers, the two halves are 400 (``fl_ddrc_req``) and 463 (``fl_ddrc_queue``) lines, and
+  only the grant registers (``a_rd_*``, ``a_wr_*``), the credits, the forward path and the
+  buffer's idle flag cross the cut.
+- The ROB sits with the arbiter and the requesters: the allocation (``rob_alloc*``), the grant
+  fields it stores (``a_rd_req``, ``a_rd_id``, ``a_rd_meta``) and the responses to the ports
+  and the scrubber stay inside ``fl_ddrc_req``; only the DFI read return (``rd_*``, one line
+  bus) comes from the command side and the forwarded lines (``fwd_*``) from the queue side. On
+  the command side the allocation, the grant fields, a second line bus (``fwd_data``) and the
+  response buses would all cross.
+- The scrubber sits with the arbiter, whose requester NUM_PORTS it is: only the training
+  handshake (``train_req``, ``train_done``, ``train_pass``) crosses to the init sequencer and
+  the register file, not its request and response buses (a write line among them).
+- The address mappers sit on the queue side: the grant registers (12 signals) cross, rather
+  than the mapped fields (16).
+
+``fl_ddrc.v`` itself stays past 600 lines: the integrator's port list (about 180 lines, kept
+unchanged), the register file's configuration outputs and the power manager's signals, each one
+wire, and the connections of the instances; its only logic is the OR that forms
+``dfi_init_start`` and the ANDs that form ``map_idle`` and the ports' accept enable.
+
+The split moved instances and wires only. It was checked as follows (doorbell-cam unless
+stated): the full suite (``dv/run.py -c doorbell_cam --no-model-tests``) passed, 71 tests and
+the one known failure; the I/O budgets of every unit from the flattened top level
+(``make -C syn budgets``, ``syn/unit_budgets.py``) came out identical to those of the flat top,
+value for value, only the instance paths changed; slang elaborates the same number of
+instances of every module, checkers included (108 bound checker instances in doorbell-cam, 190
+in camera-soc), before and after; ``make lint`` and ``make elab`` pass for both
+configurations. A formal equivalence check (eqy) of the old and new flattened top was not
+completed: the two ``synth -flatten -nofsm`` runs it needs had not finished after 25 minutes at
+the machine's load and were stopped.
+
 Clock domains and resets
 ------------------------
 

@@ -19,6 +19,9 @@ List                           Contents
                                lint and elaboration
 ``rtl/fl_ddrc_core.f``         every unit and the top level, with the include directories,
                                without the common cells
+``rtl/top/top.f``              the top level and its subsystems (``fl_ddrc_port``,
+                               ``fl_ddrc_req``, ``fl_ddrc_queue``, ``fl_ddrc_cmd``), read by
+                               ``rtl/fl_ddrc_core.f``
 ``rtl/common/common.f``        generic common cells (behavioural RAM, clock-gate latch)
 ``rtl/tech/asap7/asap7.f``     the same cells for ASAP7: ICG cell clock gate, RAMs tiled from
                                the platform's fakeram7 and fakeregfile macros
@@ -35,6 +38,18 @@ for Verilator, slang and ``read_slang``). A new configuration is a new ``-G`` li
 level checks its parameters at elaboration (``NUM_PORTS`` 1..7, ``DQ_W`` 64 or 32, ``NUM_RANKS``
 1 or 2, power-of-two queue, buffer and ROB depths, an address width that covers the geometry)
 and stops with a message naming the parameter.
+
+Hierarchy
+---------
+
+``fl_ddrc`` instantiates one ``fl_ddrc_port`` per port (``g_port[p].u_port``, with the AXI4
+front end at ``g_port[p].u_port.u_axi_port``), the requester side ``u_req`` (arbiter, ROB,
+scrubber), the queue side ``u_queue`` (address mappers, write buffer, queues), the command and
+DFI side ``u_cmd`` (scheduler, bank machines, refresh, DFI datapath, init sequencer), the
+register file ``u_regs`` and the power manager ``u_power``; ``doc/architecture.rst``,
+"Subsystems", lists what each holds and which of the signals between them leave a flop. Each
+subsystem can be read, synthesized and timed as a top of its own with the parameters that
+``fl_ddrc`` passes it; the reference constraints name no instance path.
 
 Clocks
 ------

@@ -18,4 +18,4 @@
 -f rtl/ecc/ecc.f
 -f rtl/power/power.f
 -f rtl/regs/regs.f
-rtl/top/fl_ddrc.v
+-f rtl/top/top.f

@@ -4,11 +4,13 @@
 Usage: unit_params.py CONFIG_F [--ast FILE] [--mk OUT]
 
 slang elaborates fl_ddrc with the configuration list CONFIG_F (rtl/cfg/<config>.f) and dumps
-its AST; every instance of a unit module under fl_ddrc (also inside generate blocks) is listed
-with the parameter values the top level passes it. Instances of one module with equal
-parameters are one unit (run once): the AXI port of each port, the two address mappers. The
-common cells instantiated by the top level itself (reset and bit synchronizers, the unit clock
-gate) are top-level glue and not units. Prints one line per unit:
+its AST; every instance of a unit module under fl_ddrc and under its subsystems (fl_ddrc_port,
+fl_ddrc_req, fl_ddrc_queue, fl_ddrc_cmd: wiring and glue cells only, so their units are listed
+in their place; also inside generate blocks) is listed with the parameter values it gets, by
+its instance path from fl_ddrc (u_req.u_arb). Instances of one module with equal parameters are
+one unit (run once): the AXI port of each port, the two address mappers. The common cells
+instantiated by the top level or a subsystem itself (reset and bit synchronizers, clock gates)
+are glue and not units. Prints one line per unit:
     <run name> <module> <instance paths joined by ','> <PARAM VALUE ...>
 The run name is the module's, or module__instance where one module has two parameter sets.
 With --mk, also writes a make fragment: FL_UNITS (run names), FL_MODULE_<run>,
@@ -24,6 +26,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 # Common cells the top level instantiates directly: glue, not units.
 GLUE = {"fl_rst_sync", "fl_sync_bit", "fl_sync_pulse", "fl_clk_gate"}
+# Subsystems of fl_ddrc: their instances are searched for units, not run themselves.
+SUBSYSTEMS = {"fl_ddrc_port", "fl_ddrc_req", "fl_ddrc_queue", "fl_ddrc_cmd"}
 
 
 def elaborate(config_f, ast_path):
@@ -47,8 +51,10 @@ def index_bodies(node, index):
             index_bodies(value, index)
 
 
-def instances(body, path, index):
-    """(path, module, parameters) of each instance under body, generate blocks included."""
+def instances(body, path, index, descend=True):
+    """(path, module, parameters, ports) of each instance under body, generate blocks
+    included; the units inside a subsystem in its place, or with descend False the subsystem
+    instance itself."""
     for m in body.get("members", []):
         kind = m.get("kind")
         if kind == "Instance":
@@ -56,6 +62,9 @@ def instances(body, path, index):
             if isinstance(inst, str):
                 inst = index[inst.split()[0]]
             module = inst["definition"].split()[-1]
+            if module in SUBSYSTEMS and descend:
+                yield from instances(inst, path + m["name"] + ".", index)
+                continue
             params = [(p["name"], p["value"]) for p in inst.get("members", [])
                       if p.get("kind") == "Parameter" and not p.get("isLocal")]
             ports = [(p["name"], "in" if p["direction"] == "In" else "out")
@@ -64,16 +73,17 @@ def instances(body, path, index):
         elif kind == "GenerateBlockArray":
             for i, block in enumerate(m.get("members", [])):
                 if block.get("kind") == "GenerateBlock" and not block.get("isUninstantiated"):
-                    yield from instances(block, f"{path}{m['name']}[{i}].", index)
+                    yield from instances(block, f"{path}{m['name']}[{i}].", index, descend)
         elif kind == "GenerateBlock":
             if m.get("isUninstantiated"):
                 continue
             name = m.get("name", "")
-            yield from instances(m, path + (name + "." if name else ""), index)
+            yield from instances(m, path + (name + "." if name else ""), index, descend)
 
 
-def units_and_ports(config_f):
-    """[(run name, module, instance paths, parameters)] and {run name: [(port, in|out)]}."""
+def units_and_ports(config_f, subsystems=False):
+    """[(run name, module, instance paths, parameters)] and {run name: [(port, in|out)]}; with
+    subsystems, the same for the subsystem instances of fl_ddrc instead of the units."""
     with tempfile.TemporaryDirectory() as tmp:
         ast = elaborate(Path(config_f).resolve(), Path(tmp) / "ast.json")
     index = {}
@@ -82,8 +92,9 @@ def units_and_ports(config_f):
     if len(tops) != 1 or tops[0]["name"] != "fl_ddrc":
         sys.exit("unit_params.py: fl_ddrc is not the only top")
     units, ports = {}, {}
-    for path, module, params, port_list in instances(tops[0]["body"], "", index):
-        if module in GLUE:
+    for path, module, params, port_list in instances(tops[0]["body"], "", index,
+                                                     not subsystems):
+        if module in GLUE or subsystems != (module in SUBSYSTEMS):
             continue
         key = (module, tuple(params))
         units.setdefault(key, []).append(path)
@@ -116,7 +127,7 @@ def main():
         lines.append(f"FL_PARAMS_{name} := {values}")
         lines.append(f"FL_INSTS_{name} := {','.join(paths)}")
     if args.mk:
-        head = f"# Generated by syn/unit_params.py from {args.config_f} and rtl/top/fl_ddrc.v\n"
+        head = f"# Generated by syn/unit_params.py from {args.config_f} and rtl/top/\n"
         args.mk.write_text(head + f"FL_UNITS := {' '.join(names)}\n" + "\n".join(lines) + "\n")
     return 0
 

@@ -2,7 +2,9 @@
 // blocks proved by SymbiYosys besides the common cells (dv/formal). Parameters pass
 // through from the bound instance; ports connect by name, the policy state and the free
 // vector by their register names inside the bound module. The read admission checker is
-// bound into fl_ddrc (ports by the top level's wire names); the ROB release checker into
+// bound into fl_ddrc (ports by the top level's wire names; the grant's requester index and
+// the per-requester ROB releases, scrubber included, from inside fl_ddrc_req, where the
+// arbiter and the ROB sit); the ROB release checker into
 // fl_rob; the bandwidth regulator checker into fl_arb_bw (its tokens flags by their names).
 bind fl_arb_pick fl_arb_pick_chk #(
     .N   (N),
@@ -22,7 +24,12 @@ bind fl_ddrc fl_rob_cap_chk #(
     .NREQ     (NREQ),
     .ROB_DEPTH(ROB_DEPTH),
     .RDQ_DEPTH(RDQ_DEPTH)
-) u_rob_cap_chk (.*);
+) u_rob_cap_chk (
+    .a_rd_req     (u_req.a_rd_req),
+    .rsp_valid    (u_req.rsp_valid),
+    .rsp_line_done(u_req.rsp_line_done),
+    .*
+);
 bind fl_rob fl_rob_rel_chk #(
     .DEPTH(DEPTH),
     .NREQ (NREQ)

@@ -1,7 +1,8 @@
 // fl_ddrc_bind: the protocol checkers of fl_ddrc, bound into every fl_ddrc instance by the
 // bind directive at the end of this file (ports connect by name to fl_ddrc's ports and wires).
 // - one fl_axi_chk per AXI port on its port clock, disabled by the raw ARESETn or the port's
-//   synchronized reset;
+//   synchronized reset: bound into each fl_ddrc_port at the end of this file (the port reset
+//   synchronizer is inside the port subsystem);
 // - fl_dfi_chk is not bound here: the testbench wrapper instantiates it on the DFI pins with
 //   the latencies the testbench programmed (dv/tb/fl_ddrc_tb.sv);
 // - fl_qch_chk on the Q-channel pins: the port channels (each with its port's AXI4 handshakes)
@@ -10,7 +11,7 @@
 // - fl_freq_chk on the frequency-change handshake and the Q-channel denial while it is busy;
 // - one rule of the internal interfaces (architecture document, "Transaction queues"): a WR of
 //   write-queue entry i never goes on the command bus while q_fill[i] says that the entry's
-//   next command is its fill RD.
+//   next command is its fill RD (the WR flag and the tag are read inside fl_ddrc_cmd).
 // Compile with rtl/include on the include path; the common cells' checkers are bound
 // separately by fl_cells_bind.sv.
 module fl_ddrc_bind #(
@@ -29,7 +30,6 @@ module fl_ddrc_bind #(
     // AXI4 ports
     input wire [NUM_PORTS-1:0]              s_axi_aclk,
     input wire [NUM_PORTS-1:0]              s_axi_aresetn,
-    input wire [NUM_PORTS-1:0]              port_rst,
     input wire [NUM_PORTS*AXI_ID_W-1:0]     s_axi_awid,
     input wire [NUM_PORTS*AXI_ADDR_W-1:0]   s_axi_awaddr,
     input wire [NUM_PORTS*8-1:0]            s_axi_awlen,
@@ -146,66 +146,10 @@ module fl_ddrc_bind #(
     input wire [NUM_RANKS-1:0]              dfi_dram_clk_disable
 );
 
-    localparam integer WB_W  = $clog2(WB_LINES);
+    localparam integer WB_W = $clog2(WB_LINES);
 
     wire core_chk_rst = rst || !core_rst_n;
     wire apb_chk_rst  = apb_rst || !apb_presetn;
-
-    // ---------------------------------------------------------------- AXI4, one per port
-    genvar gp;
-    generate
-        for (gp = 0; gp < NUM_PORTS; gp = gp + 1) begin : g_axi
-            fl_axi_chk #(
-                .AXI_DATA_W(AXI_DATA_W),
-                .AXI_ID_W  (AXI_ID_W),
-                .AXI_ADDR_W(AXI_ADDR_W),
-                .RD_OUT    (PORT_RD_OUT),
-                .WR_OUT    (PORT_WR_OUT)
-            ) u_axi_chk (
-                .aclk    (s_axi_aclk[gp]),
-                .aresetn (s_axi_aresetn[gp]),
-                .rst     (port_rst[gp] || !s_axi_aresetn[gp]),
-                .awid    (s_axi_awid[gp*AXI_ID_W +: AXI_ID_W]),
-                .awaddr  (s_axi_awaddr[gp*AXI_ADDR_W +: AXI_ADDR_W]),
-                .awlen   (s_axi_awlen[gp*8 +: 8]),
-                .awsize  (s_axi_awsize[gp*3 +: 3]),
-                .awburst (s_axi_awburst[gp*2 +: 2]),
-                .awlock  (s_axi_awlock[gp]),
-                .awcache (s_axi_awcache[gp*4 +: 4]),
-                .awprot  (s_axi_awprot[gp*3 +: 3]),
-                .awqos   (s_axi_awqos[gp*4 +: 4]),
-                .awvalid (s_axi_awvalid[gp]),
-                .awready (s_axi_awready[gp]),
-                .wdata   (s_axi_wdata[gp*AXI_DATA_W +: AXI_DATA_W]),
-                .wstrb   (s_axi_wstrb[gp*AXI_DATA_W/8 +: AXI_DATA_W/8]),
-                .wlast   (s_axi_wlast[gp]),
-                .wvalid  (s_axi_wvalid[gp]),
-                .wready  (s_axi_wready[gp]),
-                .bid     (s_axi_bid[gp*AXI_ID_W +: AXI_ID_W]),
-                .bresp   (s_axi_bresp[gp*2 +: 2]),
-                .bvalid  (s_axi_bvalid[gp]),
-                .bready  (s_axi_bready[gp]),
-                .arid    (s_axi_arid[gp*AXI_ID_W +: AXI_ID_W]),
-                .araddr  (s_axi_araddr[gp*AXI_ADDR_W +: AXI_ADDR_W]),
-                .arlen   (s_axi_arlen[gp*8 +: 8]),
-                .arsize  (s_axi_arsize[gp*3 +: 3]),
-                .arburst (s_axi_arburst[gp*2 +: 2]),
-                .arlock  (s_axi_arlock[gp]),
-                .arcache (s_axi_arcache[gp*4 +: 4]),
-                .arprot  (s_axi_arprot[gp*3 +: 3]),
-                .arqos   (s_axi_arqos[gp*4 +: 4]),
-                .arurgent(s_axi_arurgent[gp]),
-                .arvalid (s_axi_arvalid[gp]),
-                .arready (s_axi_arready[gp]),
-                .rid     (s_axi_rid[gp*AXI_ID_W +: AXI_ID_W]),
-                .rdata   (s_axi_rdata[gp*AXI_DATA_W +: AXI_DATA_W]),
-                .rresp   (s_axi_rresp[gp*2 +: 2]),
-                .rlast   (s_axi_rlast[gp]),
-                .rvalid  (s_axi_rvalid[gp]),
-                .rready  (s_axi_rready[gp])
-            );
-        end
-    endgenerate
 
     // ---------------------------------------------------------------- Q-channels
     // Port channel p covers port p; the controller channel covers every port.
@@ -333,4 +277,58 @@ bind fl_ddrc fl_ddrc_bind #(
     .BA_W       (BA_W),
     .WB_LINES   (WB_LINES),
     .ROB_DEPTH  (ROB_DEPTH)
-) u_ddrc_chk (.*);
+) u_ddrc_chk (
+    .cmd_col_write(u_cmd.cmd_col_write),
+    .cmd_col_tag  (u_cmd.cmd_col_tag),
+    .*
+);
+
+bind fl_ddrc_port fl_axi_chk #(
+    .AXI_DATA_W(AXI_DATA_W),
+    .AXI_ID_W  (AXI_ID_W),
+    .AXI_ADDR_W(AXI_ADDR_W),
+    .RD_OUT    (RD_OUT),
+    .WR_OUT    (WR_OUT)
+) u_axi_chk (
+    .aclk    (s_axi_aclk),
+    .aresetn (s_axi_aresetn),
+    .rst     (port_rst || !s_axi_aresetn),
+    .awid    (s_axi_awid),
+    .awaddr  (s_axi_awaddr),
+    .awlen   (s_axi_awlen),
+    .awsize  (s_axi_awsize),
+    .awburst (s_axi_awburst),
+    .awlock  (s_axi_awlock),
+    .awcache (s_axi_awcache),
+    .awprot  (s_axi_awprot),
+    .awqos   (s_axi_awqos),
+    .awvalid (s_axi_awvalid),
+    .awready (s_axi_awready),
+    .wdata   (s_axi_wdata),
+    .wstrb   (s_axi_wstrb),
+    .wlast   (s_axi_wlast),
+    .wvalid  (s_axi_wvalid),
+    .wready  (s_axi_wready),
+    .bid     (s_axi_bid),
+    .bresp   (s_axi_bresp),
+    .bvalid  (s_axi_bvalid),
+    .bready  (s_axi_bready),
+    .arid    (s_axi_arid),
+    .araddr  (s_axi_araddr),
+    .arlen   (s_axi_arlen),
+    .arsize  (s_axi_arsize),
+    .arburst (s_axi_arburst),
+    .arlock  (s_axi_arlock),
+    .arcache (s_axi_arcache),
+    .arprot  (s_axi_arprot),
+    .arqos   (s_axi_arqos),
+    .arurgent(s_axi_arurgent),
+    .arvalid (s_axi_arvalid),
+    .arready (s_axi_arready),
+    .rid     (s_axi_rid),
+    .rdata   (s_axi_rdata),
+    .rresp   (s_axi_rresp),
+    .rlast   (s_axi_rlast),
+    .rvalid  (s_axi_rvalid),
+    .rready  (s_axi_rready)
+);

@@ -1017,12 +1017,13 @@ module fl_ddrc_tb #(
         grant_rec = 112'd0;
     end
     always @(posedge core_clk) begin
-        if (u_ddrc.a_rd_valid || u_ddrc.a_wr_valid) begin
+        if (u_ddrc.u_req.a_rd_valid || u_ddrc.u_req.a_wr_valid) begin
             grant_cnt <= grant_cnt + 16'd1;
-            grant_rec <= {8'd0, 40'(u_ddrc.a_wr_laddr), 40'(u_ddrc.a_rd_laddr),
-                          8'(u_ddrc.a_rd_id), 3'd0, |u_ddrc.a_wr_strb, u_ddrc.a_wr_rmw,
-                          4'(u_ddrc.a_wr_req), u_ddrc.a_wr_valid, u_ddrc.a_rd_decerr,
-                          4'(u_ddrc.a_rd_req), u_ddrc.a_rd_valid};
+            grant_rec <= {8'd0, 40'(u_ddrc.u_req.a_wr_laddr), 40'(u_ddrc.u_req.a_rd_laddr),
+                          8'(u_ddrc.u_req.a_rd_id), 3'd0, |u_ddrc.u_req.a_wr_strb,
+                          u_ddrc.u_req.a_wr_rmw, 4'(u_ddrc.u_req.a_wr_req),
+                          u_ddrc.u_req.a_wr_valid, u_ddrc.u_req.a_rd_decerr,
+                          4'(u_ddrc.u_req.a_rd_req), u_ddrc.u_req.a_rd_valid};
         end
     end
     assign tb_grant = {grant_cnt, grant_rec};
@@ -1040,9 +1041,9 @@ module fl_ddrc_tb #(
     end
     always @(posedge core_clk) begin
         if (core_rst_n && !u_ddrc.rst) begin
-            rob_full_cnt <= rob_full_cnt + {31'd0, !u_ddrc.rob_alloc_valid};
-            rdq_full_cnt <= rdq_full_cnt + {31'd0, !u_ddrc.rdq_credit};
-            wb_full_cnt  <= wb_full_cnt + {31'd0, !u_ddrc.wb_credit};
+            rob_full_cnt <= rob_full_cnt + {31'd0, !u_ddrc.u_req.rob_alloc_valid};
+            rdq_full_cnt <= rdq_full_cnt + {31'd0, !u_ddrc.u_req.rdq_credit};
+            wb_full_cnt  <= wb_full_cnt + {31'd0, !u_ddrc.u_req.wb_credit};
         end
     end
     assign tb_full_cycles = {wb_full_cnt, rdq_full_cnt, rob_full_cnt};

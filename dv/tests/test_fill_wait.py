@@ -121,7 +121,7 @@ class FlFillWaitTest(FlBaseTest):
         read grant of line `line` by port pm and the write grant of it by port pw. AXI side: AR
         and first R handshakes of the reading port."""
         d = self.dut
-        rd = d.u_ddrc.g_port[pm].u_port.u_rd
+        rd = d.u_ddrc.g_port[pm].u_port.u_axi_port.u_rd
         pre = f"s_axi_p{pm}_"
         arv, arr = getattr(d, pre + "arvalid"), getattr(d, pre + "arready")
         rv, rr = getattr(d, pre + "rvalid"), getattr(d, pre + "rready")

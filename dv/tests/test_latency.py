@@ -47,7 +47,7 @@ class FlLatencyTest(FlBaseTest):
     async def probe_core(self, p, out):
         """Core side: AR FIFO pop and first R FIFO push of the port, core cycle index."""
         d = self.dut
-        rd = d.u_ddrc.g_port[p].u_port.u_rd
+        rd = d.u_ddrc.g_port[p].u_port.u_axi_port.u_rd
         while True:
             await RisingEdge(d.core_clk)
             c = int(d.tb_cycle.value) - 1

@@ -86,7 +86,7 @@ class FlSchedPolicyTest(FlBaseTest):
     async def ar_probe(self, p):
         """Core cycles in which port p's AR word leaves its AR FIFO."""
         d = self.dut
-        rd = d.u_ddrc.g_port[p].u_port.u_rd
+        rd = d.u_ddrc.g_port[p].u_port.u_axi_port.u_rd
         while True:
             await RisingEdge(d.core_clk)
             if int(rd.ar_m_valid.value) and int(rd.ar_m_ready.value):

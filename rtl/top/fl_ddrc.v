@@ -11,6 +11,9 @@
 // synchronized in its own domain; a port reset may be asserted alone (the port drains).
 // The interrupt output irq and the Q-channel outputs are synchronous to core_clk. test_en
 // forces every clock gate on (scan); tie it to 0 in functional use.
+// Structure: one fl_ddrc_port per port, the requester side fl_ddrc_req, the queue side
+// fl_ddrc_queue, the command and DFI side fl_ddrc_cmd; the register file, the power manager,
+// the core and APB reset synchronizers and the unit clock gate here (doc/architecture.rst).
 module fl_ddrc #(
     parameter integer NUM_PORTS   = 6,
     parameter integer AXI_DATA_W  = 128,
@@ -192,7 +195,6 @@ module fl_ddrc #(
     localparam integer BANK_W = RANK_W + BG_W + BA_W;
     localparam integer NBANK = 1 << BANK_W;
     localparam integer NREQ = NUM_PORTS + 1;
-    localparam integer REQ_W = $clog2(NREQ);
     localparam integer ROB_W = $clog2(ROB_DEPTH);
     localparam integer WB_W = $clog2(WB_LINES);
     localparam integer RDQ_W = $clog2(RDQ_DEPTH);
@@ -201,16 +203,6 @@ module fl_ddrc #(
     localparam integer TM_W = `FL_TM_W;
     localparam integer POS_W = 5;
     localparam integer PW_W = 4;
-    // Read pipeline user field through the read mapper and the buffer's read check:
-    // {hiqos, urgent, decerr, rob_idx}.
-    localparam integer RM_USER_W = 3 + ROB_W;
-    // Write pipeline user field through the write mapper: {hiqos, rmw, strb, data}.
-    localparam integer WM_USER_W = 2 + LINE_BYTES + LINE_W;
-    // Fields the buffer passes through with a read check / a write: {bank, row, col} + user
-    // (writes: the high-QoS flag).
-    localparam integer ADDR_F_W = BANK_W + ROW_W + COL_W;
-    localparam integer RC_USER_W = ADDR_F_W + RM_USER_W;
-    localparam integer WI_USER_W = ADDR_F_W + 1;
 
     // ------------------------------------------------------------------ parameter checks
     initial begin
@@ -243,8 +235,6 @@ module fl_ddrc #(
     // ------------------------------------------------------------------ resets
     wire                  rst;
     wire                  apb_rst;
-    wire [NUM_PORTS-1:0]  port_rst;
-    wire [NUM_PORTS-1:0]  port_core_rst;
 
     fl_rst_sync #(
         .STAGES(2)
@@ -331,7 +321,7 @@ module fl_ddrc #(
     wire                          map_idle;
     // Post-apply mode-register list running (fl_init): the power manager enters no power-down
     // or self-refresh (hold_awake), and the scheduler issues only the sequencer's commands, as
-    // before init_done (sched_run low).
+    // before init_done (sched_run low in fl_ddrc_cmd).
     wire                          init_mrs_busy;
     // Frequency change (fl_power_freq inside fl_power; registers in fl_regs).
     wire                          cfg_freq_req;
@@ -370,117 +360,57 @@ module fl_ddrc #(
     wire [NUM_PORTS-1:0]          bw_ev_rd_held;
     wire [NUM_PORTS-1:0]          bw_ev_wr_held;
 
-    // ------------------------------------------------------------------ internal buses
-    // Port requests, flattened over NREQ requesters (index NUM_PORTS = maintenance).
-    wire [NREQ-1:0]               rd_req_valid;
-    wire [NREQ-1:0]               rd_req_ready;
-    wire [NREQ*LADDR_W-1:0]       rd_req_laddr;
-    wire [NREQ*AXI_ID_W-1:0]      rd_req_id;
-    wire [NREQ*4-1:0]             rd_req_qos;
-    wire [NREQ-1:0]               rd_req_urgent;
-    wire [NREQ*META_W-1:0]        rd_req_meta;
-    wire [NREQ-1:0]               rd_req_decerr;
-    wire [NREQ-1:0]               wr_req_valid;
-    wire [NREQ-1:0]               wr_req_ready;
-    wire [NREQ*LADDR_W-1:0]       wr_req_laddr;
-    wire [NREQ*4-1:0]             wr_req_qos;
-    wire [NREQ*LINE_W-1:0]        wr_req_data;
-    wire [NREQ*LINE_BYTES-1:0]    wr_req_strb;
-    wire [NREQ-1:0]               wr_req_rmw;
-
-    // ROB responses (shared payload, valid per requester).
-    wire [NREQ-1:0]               rsp_valid;
-    wire [NREQ-1:0]               rsp_ready;
+    // ------------------------------------------------------------------ subsystem buses
+    // Port requests and ROB responses, flattened over the NUM_PORTS ports (the scrubber,
+    // requester NUM_PORTS, is inside fl_ddrc_req); response payload shared.
+    wire [NUM_PORTS-1:0]          rd_req_valid;
+    wire [NUM_PORTS-1:0]          rd_req_ready;
+    wire [NUM_PORTS*LADDR_W-1:0]  rd_req_laddr;
+    wire [NUM_PORTS*AXI_ID_W-1:0] rd_req_id;
+    wire [NUM_PORTS*4-1:0]        rd_req_qos;
+    wire [NUM_PORTS-1:0]          rd_req_urgent;
+    wire [NUM_PORTS*META_W-1:0]   rd_req_meta;
+    wire [NUM_PORTS-1:0]          rd_req_decerr;
+    wire [NUM_PORTS-1:0]          wr_req_valid;
+    wire [NUM_PORTS-1:0]          wr_req_ready;
+    wire [NUM_PORTS*LADDR_W-1:0]  wr_req_laddr;
+    wire [NUM_PORTS*4-1:0]        wr_req_qos;
+    wire [NUM_PORTS*LINE_W-1:0]   wr_req_data;
+    wire [NUM_PORTS*LINE_BYTES-1:0] wr_req_strb;
+    wire [NUM_PORTS-1:0]          wr_req_rmw;
+    wire [NUM_PORTS-1:0]          rsp_valid;
+    wire [NUM_PORTS-1:0]          rsp_ready;
     wire [LINE_W-1:0]             rsp_data;
     wire [AXI_ID_W-1:0]           rsp_id;
     wire [META_W-1:0]             rsp_meta;
     wire [LINE_WORDS-1:0]         rsp_uerr;
     wire                          rsp_decerr;
-    wire                          rsp_cerr;
-    // A line of requester k left its line buffer (the scrubber takes a line at rsp_valid).
-    wire [NREQ-1:0]               rsp_line_done;
+    wire [NUM_PORTS-1:0]          rsp_line_done;
 
-    // Arbiter grants.
-    wire                          rob_alloc_valid;
-    wire [ROB_W-1:0]              rob_alloc_idx;
-    wire                          rob_alloc;
-    wire                          rdq_credit;
-    wire                          wb_credit;
+    // Grants (fl_ddrc_req to fl_ddrc_queue and the scheduler), credits and forwards.
     wire                          a_rd_valid;
-    wire [REQ_W-1:0]              a_rd_req;
     wire [LADDR_W-1:0]            a_rd_laddr;
-    wire [AXI_ID_W-1:0]           a_rd_id;
-    wire [META_W-1:0]             a_rd_meta;
     wire                          a_rd_decerr;
     wire                          a_rd_urgent;
     wire                          a_rd_hiqos;
     wire [ROB_W-1:0]              a_rd_rob_idx;
     wire                          a_wr_valid;
-    // The write requester index is not needed past the arbiter: B is answered by the port
-    // when the write is committed to the buffer.
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [REQ_W-1:0]              a_wr_req;
-    /* verilator lint_on UNUSEDSIGNAL */
     wire [LADDR_W-1:0]            a_wr_laddr;
     wire [LINE_W-1:0]             a_wr_data;
     wire [LINE_BYTES-1:0]         a_wr_strb;
     wire                          a_wr_rmw;
     wire                          a_wr_hiqos;
-
-    // Mapped requests.
-    wire                          mr_valid;
-    wire [LADDR_W-1:0]            mr_laddr;
-    wire [RM_USER_W-1:0]          mr_user;
-    wire [RANK_W-1:0]             mr_rank;
-    wire [BG_W-1:0]               mr_bg;
-    wire [BA_W-1:0]               mr_ba;
-    wire [ROW_W-1:0]              mr_row;
-    wire [COL_W-1:0]              mr_col;
-    wire                          mw_valid;
-    wire [LADDR_W-1:0]            mw_laddr;
-    wire [WM_USER_W-1:0]          mw_user;
-    wire [RANK_W-1:0]             mw_rank;
-    wire [BG_W-1:0]               mw_bg;
-    wire [BA_W-1:0]               mw_ba;
-    wire [ROW_W-1:0]              mw_row;
-    wire [COL_W-1:0]              mw_col;
-
-    // Write data buffer.
-    wire                          rco_valid;
-    wire [RC_USER_W-1:0]          rco_user;
-    wire                          rco_fwd;
-    wire [WB_W-1:0]               rco_line;
-    wire                          wao_valid;
-    wire [WB_W-1:0]               wao_line;
-    wire [WI_USER_W-1:0]          wao_user;
-    wire                          wao_prev_valid;
-    wire [WB_W-1:0]               wao_prev_line;
-    wire [WB_LINES-1:0]           wb_need_fill;
-    wire [WB_LINES-1:0]           wb_fwd_ok;
-    wire                          wb_idle;
-    wire                          wb_poison_ev;
-    wire                          drain_req_valid;
-    wire [WB_W-1:0]               drain_req_line;
-    wire                          drain_rsp_valid;
-    wire [LINE_W-1:0]             drain_rsp_data;
-    wire [LINE_BYTES-1:0]         drain_rsp_strb;
-    wire [LINE_WORDS-1:0]         drain_rsp_poison;
-    wire                          fill_valid;
-    wire [WB_W-1:0]               fill_line;
-    wire [LINE_W-1:0]             fill_data;
-    wire [LINE_WORDS-1:0]         fill_uerr;
+    wire                          rdq_credit;
+    wire                          wb_credit;
     wire                          fwd_req_valid;
     wire                          fwd_req_ready;
-    wire [WB_W-1:0]               fwd_req_line;
-    wire [ROB_W-1:0]              fwd_req_rob_idx;
-    wire                          fwd_credit;
     wire                          fwd_valid;
     wire [ROB_W-1:0]              fwd_rob_idx;
     wire [LINE_W-1:0]             fwd_data;
     wire [LINE_WORDS-1:0]         fwd_uerr;
-    wire [WB_LINES-1:0]           rdq_line_ref;
+    wire                          fwd_credit;
 
-    // Read queue export.
+    // Queue export (fl_ddrc_queue to the scheduler and refresh).
     wire [RDQ_DEPTH-1:0]          rq_valid;
     wire [RDQ_DEPTH*BANK_W-1:0]   rq_bank;
     wire [RDQ_DEPTH*ROW_W-1:0]    rq_row;
@@ -492,10 +422,7 @@ module fl_ddrc #(
     wire [RDQ_DEPTH*RDQ_DEPTH-1:0] rq_older;
     wire [RDQ_DEPTH-1:0]          rq_act_hit;
     wire                          rq_alloc_hit;
-    wire [RDQ_W-1:0]              rdq_alloc_idx;
-    wire [NUM_RANKS-1:0]          rdq_rank_pend;
-    wire                          rdq_empty;
-    // Write queue export.
+    wire [BANK_W-1:0]             rq_alloc_bank;
     wire [WB_LINES-1:0]           wq_valid;
     wire [WB_LINES*BANK_W-1:0]    wq_bank;
     wire [WB_LINES*ROW_W-1:0]     wq_row;
@@ -508,55 +435,43 @@ module fl_ddrc #(
     wire [WB_LINES*WB_LINES-1:0]  wq_older;
     wire [WB_LINES-1:0]           wq_act_hit;
     wire                          wq_alloc_hit;
+    wire [BANK_W-1:0]             wq_alloc_bank;
     wire [WB_W:0]                 wrq_count;
-    wire [NUM_RANKS-1:0]          wrq_rank_pend;
-    wire                          wrq_empty;
+    wire [NUM_RANKS-1:0]          rank_pend;
 
-    // Scheduler issue.
+    // Command side to the queues: command bus, bank state, issue strobes, drain, fill and
+    // the read return to the ROB.
+    wire                          cmd_col_valid;
+    wire                          cmd_col_ap;
+    wire [BANK_W-1:0]             cmd_col_bank;
+    wire                          cmd_row_valid;
+    wire [`FL_ROW_TYPE_W-1:0]     cmd_row_type;
+    wire [BANK_W-1:0]             cmd_row_bank;
+    wire [`FL_DFI_ADDR_W-1:0]     cmd_row_addr;
+    wire [NBANK-1:0]              bank_open;
+    wire [NBANK*ROW_W-1:0]        bank_row;
     wire                          rd_issue_valid;
     wire [RDQ_W-1:0]              rd_issue_idx;
     wire                          wr_issue_valid;
     wire [WB_W-1:0]               wr_issue_idx;
     wire                          wr_issue_fill;
+    wire                          drain_req_valid;
+    wire [WB_W-1:0]               drain_req_line;
+    wire                          drain_rsp_valid;
+    wire [LINE_W-1:0]             drain_rsp_data;
+    wire [LINE_BYTES-1:0]         drain_rsp_strb;
+    wire [LINE_WORDS-1:0]         drain_rsp_poison;
+    wire                          fill_valid;
+    wire [WB_W-1:0]               fill_line;
+    wire [LINE_W-1:0]             fill_data;
+    wire [LINE_WORDS-1:0]         fill_uerr;
+    wire                          rd_valid;
+    wire [ROB_W-1:0]              rd_rob_idx;
+    wire [LINE_W-1:0]             rd_data;
+    wire [LINE_WORDS-1:0]         rd_uerr;
+    wire                          rd_cerr;
 
-    // Command bus.
-    wire                          cmd_col_valid;
-    wire                          cmd_col_write;
-    wire                          cmd_col_ap;
-    wire [BANK_W-1:0]             cmd_col_bank;
-    wire [COL_W-1:0]              cmd_col_col;
-    wire [`FL_PHASE_W-1:0]        cmd_col_phase;
-    wire [TAG_W-1:0]              cmd_col_tag;
-    wire                          cmd_row_valid;
-    wire [`FL_ROW_TYPE_W-1:0]     cmd_row_type;
-    wire [BANK_W-1:0]             cmd_row_bank;
-    wire [`FL_DFI_ADDR_W-1:0]     cmd_row_addr;
-    wire [`FL_PHASE_W-1:0]        cmd_row_phase;
-
-    // Bank state and timing readiness.
-    wire [NBANK-1:0]              bank_open;
-    wire [NBANK*ROW_W-1:0]        bank_row;
-    wire [NBANK-1:0]              bank_rd_ok;
-    wire [NBANK-1:0]              bank_wr_ok;
-    wire [NBANK-1:0]              bank_act_ok;
-    wire [NBANK-1:0]              bank_pre_ok;
-    wire [NBANK-1:0]              bank_rda_ok;
-    wire                          wra_ok;
-    wire [NBANK*2-1:0]            bank_rd_ph;
-    wire [NBANK*2-1:0]            bank_wr_ph;
-    wire [NBANK*2-1:0]            bank_act_ph;
-    wire [NBANK*2-1:0]            bank_pre_ph;
-    wire [NUM_RANKS-1:0]          rank_ref_ok;
-    wire [NUM_RANKS-1:0]          rank_mrs_ok;
-    wire [NUM_RANKS-1:0]          rank_zq_ok;
-    wire [NUM_RANKS-1:0]          rank_sr_ok;
-    wire [NUM_RANKS-1:0]          rank_pd_ok;
-
-    // Maintenance.
-    wire [NUM_RANKS-1:0]          ref_req;
-    wire [NUM_RANKS-1:0]          ref_force;
-    wire [NUM_RANKS-1:0]          zq_req;
-    wire [NUM_RANKS*4-1:0]        ref_pending;
+    // Power manager, register file and status.
     wire [NUM_RANKS-1:0]          maint_due;
     wire [NUM_RANKS-1:0]          sre_block;
     wire [NUM_RANKS-1:0]          rank_sre_pend;
@@ -566,25 +481,9 @@ module fl_ddrc #(
     wire                          pwr_req_ready;
     wire [NUM_RANKS-1:0]          rank_block;
     wire [NUM_RANKS-1:0]          rank_sr;
-    wire                          init_cmd_valid;
-    wire [`FL_ROW_TYPE_W-1:0]     init_cmd_type;
-    wire [BANK_W-1:0]             init_cmd_bank;
-    wire [`FL_DFI_ADDR_W-1:0]     init_cmd_addr;
-    wire                          init_cmd_ready;
     wire                          init_done;
-    wire                          sched_run = init_done && !init_mrs_busy;
-    wire                          init_reset_n;
-    wire [NUM_RANKS-1:0]          init_cke;
-    wire                          upd_block;
     wire [`FL_TABLE_W-1:0]        sched_table;
     wire                          sched_idle;
-
-    // DFI datapath to ROB and status.
-    wire                          rd_valid;
-    wire [ROB_W-1:0]              rd_rob_idx;
-    wire [LINE_W-1:0]             rd_data;
-    wire [LINE_WORDS-1:0]         rd_uerr;
-    wire                          rd_cerr;
     wire                          dp_idle;
     wire                          inj_done;
     wire                          ecc_ev_cerr;
@@ -593,9 +492,12 @@ module fl_ddrc #(
     wire [ROW_W-1:0]              ecc_ev_row;
     wire [COL_W-1:0]              ecc_ev_col;
     wire [7:0]                    ecc_ev_syndrome;
+    wire [NUM_RANKS*4-1:0]        ref_pending;
     wire                          rob_empty;
-
-    // Events for the performance counters.
+    wire                          rdq_empty;
+    wire                          wrq_empty;
+    wire                          wb_idle;
+    wire                          wb_poison_ev;
     wire                          ev_row_hit;
     wire                          ev_row_miss;
     wire                          ev_rd_data;
@@ -606,17 +508,10 @@ module fl_ddrc #(
     wire [NUM_PORTS-1:0]          port_stop;
     wire [NUM_PORTS-1:0]          port_idle;
     wire [NUM_PORTS-1:0]          port_wake;
-    wire [NUM_PORTS-1:0]          s_axi_req_pend;
     wire [NUM_PORTS-1:0]          port_clk_en;
     wire                          unit_clk_en;
     wire                          unit_clk;
     wire                          ctrl_sleep;
-    wire                          sched_clk;
-    wire                          bank_clk;
-    wire                          refresh_clk;
-    wire                          dfi_clk;
-    wire                          init_clk;
-    wire [NUM_PORTS-1:0]          port_core_clk;
     wire [NUM_RANKS*3-1:0]        pwr_state;
     wire                          train_req;
     wire                          train_done;
@@ -624,10 +519,11 @@ module fl_ddrc #(
     wire                          scrub_busy;
     wire [NUM_PORTS-1:0]          s_qreq_n_sync;
     wire                          qreq_n_sync;
-    wire [NUM_PORTS-1:0]          port_bvalid;  // BVALID/RVALID before the reset mask
-    wire [NUM_PORTS-1:0]          port_rvalid;
 
-    // ------------------------------------------------------------------ clock gates
+    // ------------------------------------------------------------------ controller clock gate
+    // The requester and queue side runs on unit_clk; the command side gates core_clk per
+    // unit (fl_ddrc_cmd). The power manager, the register file and the reset and Q-channel
+    // synchronizers stay on core_clk.
     fl_clk_gate u_unit_cg (
         .clk_in  (core_clk),
         .en      (unit_clk_en),
@@ -635,205 +531,101 @@ module fl_ddrc #(
         .clk_out (unit_clk)
     );
 
-    // Controller units that stop while ctrl_sleep is high (every rank in self-refresh, nothing
-    // queued or in flight, in a controller quiesce or not). ctrl_sleep is a register and one
-    // cycle late, so each enable adds, in their own cycle, the events from running logic that
-    // the unit must not miss: arbiter grants (the scheduler's read/write mix counters), the
-    // register file's pulses (ECC error injection, sequence start, timing set applied in
-    // self-refresh) and the PHY's requests and the acknowledges of open handshakes (init).
-    // The synchronous reset always runs the clocks. The power manager, the register file and
-    // the reset and Q-channel synchronizers stay on core_clk.
-    wire ctrl_run = rst || !ctrl_sleep;
-
-    fl_clk_gate u_sched_cg (
-        .clk_in  (core_clk),
-        .en      (ctrl_run || a_rd_valid || a_wr_valid),
-        .test_en (test_en),
-        .clk_out (sched_clk)
-    );
-
-    fl_clk_gate u_bank_cg (
-        .clk_in  (core_clk),
-        .en      (ctrl_run),
-        .test_en (test_en),
-        .clk_out (bank_clk)
-    );
-
-    fl_clk_gate u_refresh_cg (
-        .clk_in  (core_clk),
-        .en      (ctrl_run),
-        .test_en (test_en),
-        .clk_out (refresh_clk)
-    );
-
-    fl_clk_gate u_dfi_cg (
-        .clk_in  (core_clk),
-        .en      (ctrl_run || cfg_inj_arm),
-        .test_en (test_en),
-        .clk_out (dfi_clk)
-    );
-
-    // Init also runs while the PHY's init-complete is low (a lost PHY is flagged at once) and
-    // while a PHY or controller update handshake is open, so that it answers and closes it.
-    fl_clk_gate u_init_cg (
-        .clk_in  (core_clk),
-        .en      (ctrl_run || cfg_apply_done || cfg_init_start || !dfi_init_complete ||
-                  dfi_phyupd_req || dfi_phyupd_ack || dfi_ctrlupd_req || dfi_ctrlupd_ack),
-        .test_en (test_en),
-        .clk_out (init_clk)
-    );
-
     // ------------------------------------------------------------------ AXI ports
     genvar gp;
     generate
         for (gp = 0; gp < NUM_PORTS; gp = gp + 1) begin : g_port
-            fl_rst_sync #(
-                .STAGES(2)
-            ) u_port_rst_sync (
-                .clk      (s_axi_aclk[gp]),
-                .rst_in_n (s_axi_aresetn[gp]),
-                .rst      (port_rst[gp])
-            );
-
-            // The core reset on the port clock: it resets the port side of the port's FIFOs
-            // (the port reset alone only holds and drains them).
-            fl_rst_sync #(
-                .STAGES(2)
-            ) u_port_core_rst_sync (
-                .clk      (s_axi_aclk[gp]),
-                .rst_in_n (core_rst_n),
-                .rst      (port_core_rst[gp])
-            );
-
-            fl_clk_gate u_port_cg (
-                .clk_in  (core_clk),
-                .en      (port_clk_en[gp]),
-                .test_en (test_en),
-                .clk_out (port_core_clk[gp])
-            );
-
-            fl_axi_port #(
-                .AXI_DATA_W    (AXI_DATA_W),
-                .AXI_ID_W      (AXI_ID_W),
-                .AXI_ADDR_W    (AXI_ADDR_W),
-                .LINE_BYTES    (LINE_BYTES),
-                .RD_OUT        (PORT_RD_OUT),
-                .WR_OUT        (PORT_WR_OUT)
+            fl_ddrc_port #(
+                .AXI_DATA_W       (AXI_DATA_W),
+                .AXI_ID_W         (AXI_ID_W),
+                .AXI_ADDR_W       (AXI_ADDR_W),
+                .LINE_BYTES       (LINE_BYTES),
+                .RD_OUT           (PORT_RD_OUT),
+                .WR_OUT           (PORT_WR_OUT)
             ) u_port (
-                // port clock domain
-                .s_axi_aclk    (s_axi_aclk[gp]),
-                .s_axi_rst     (port_rst[gp]),
-                .s_axi_core_rst(port_core_rst[gp]),
-                .s_axi_awid    (s_axi_awid[gp*AXI_ID_W +: AXI_ID_W]),
-                .s_axi_awaddr  (s_axi_awaddr[gp*AXI_ADDR_W +: AXI_ADDR_W]),
-                .s_axi_awlen   (s_axi_awlen[gp*8 +: 8]),
-                .s_axi_awsize  (s_axi_awsize[gp*3 +: 3]),
-                .s_axi_awburst (s_axi_awburst[gp*2 +: 2]),
-                .s_axi_awlock  (s_axi_awlock[gp]),
-                .s_axi_awcache (s_axi_awcache[gp*4 +: 4]),
-                .s_axi_awprot  (s_axi_awprot[gp*3 +: 3]),
-                .s_axi_awqos   (s_axi_awqos[gp*4 +: 4]),
-                .s_axi_awvalid (s_axi_awvalid[gp]),
-                .s_axi_awready (s_axi_awready[gp]),
-                .s_axi_wdata   (s_axi_wdata[gp*AXI_DATA_W +: AXI_DATA_W]),
-                .s_axi_wstrb   (s_axi_wstrb[gp*AXI_DATA_W/8 +: AXI_DATA_W/8]),
-                .s_axi_wlast   (s_axi_wlast[gp]),
-                .s_axi_wvalid  (s_axi_wvalid[gp]),
-                .s_axi_wready  (s_axi_wready[gp]),
-                .s_axi_bid     (s_axi_bid[gp*AXI_ID_W +: AXI_ID_W]),
-                .s_axi_bresp   (s_axi_bresp[gp*2 +: 2]),
-                .s_axi_bvalid  (port_bvalid[gp]),
-                .s_axi_bready  (s_axi_bready[gp]),
-                .s_axi_arid    (s_axi_arid[gp*AXI_ID_W +: AXI_ID_W]),
-                .s_axi_araddr  (s_axi_araddr[gp*AXI_ADDR_W +: AXI_ADDR_W]),
-                .s_axi_arlen   (s_axi_arlen[gp*8 +: 8]),
-                .s_axi_arsize  (s_axi_arsize[gp*3 +: 3]),
-                .s_axi_arburst (s_axi_arburst[gp*2 +: 2]),
-                .s_axi_arlock  (s_axi_arlock[gp]),
-                .s_axi_arcache (s_axi_arcache[gp*4 +: 4]),
-                .s_axi_arprot  (s_axi_arprot[gp*3 +: 3]),
-                .s_axi_arqos   (s_axi_arqos[gp*4 +: 4]),
-                .s_axi_arurgent(s_axi_arurgent[gp]),
-                .s_axi_arvalid (s_axi_arvalid[gp]),
-                .s_axi_arready (s_axi_arready[gp]),
-                .s_axi_rid     (s_axi_rid[gp*AXI_ID_W +: AXI_ID_W]),
-                .s_axi_rdata   (s_axi_rdata[gp*AXI_DATA_W +: AXI_DATA_W]),
-                .s_axi_rresp   (s_axi_rresp[gp*2 +: 2]),
-                .s_axi_rlast   (s_axi_rlast[gp]),
-                .s_axi_rvalid  (port_rvalid[gp]),
-                .s_axi_rready  (s_axi_rready[gp]),
-                // core clock domain
-                .clk           (port_core_clk[gp]),
-                .rst           (rst),
-                .cfg_map_limit (cfg_map_limit),
-                .cfg_port_urgent(cfg_port_urgent[gp]),
+                .s_axi_aclk       (s_axi_aclk[gp]),
+                .s_axi_aresetn    (s_axi_aresetn[gp]),
+                .s_axi_awid       (s_axi_awid[gp*AXI_ID_W +: AXI_ID_W]),
+                .s_axi_awaddr     (s_axi_awaddr[gp*AXI_ADDR_W +: AXI_ADDR_W]),
+                .s_axi_awlen      (s_axi_awlen[gp*8 +: 8]),
+                .s_axi_awsize     (s_axi_awsize[gp*3 +: 3]),
+                .s_axi_awburst    (s_axi_awburst[gp*2 +: 2]),
+                .s_axi_awlock     (s_axi_awlock[gp]),
+                .s_axi_awcache    (s_axi_awcache[gp*4 +: 4]),
+                .s_axi_awprot     (s_axi_awprot[gp*3 +: 3]),
+                .s_axi_awqos      (s_axi_awqos[gp*4 +: 4]),
+                .s_axi_awvalid    (s_axi_awvalid[gp]),
+                .s_axi_awready    (s_axi_awready[gp]),
+                .s_axi_wdata      (s_axi_wdata[gp*AXI_DATA_W +: AXI_DATA_W]),
+                .s_axi_wstrb      (s_axi_wstrb[gp*AXI_DATA_W/8 +: AXI_DATA_W/8]),
+                .s_axi_wlast      (s_axi_wlast[gp]),
+                .s_axi_wvalid     (s_axi_wvalid[gp]),
+                .s_axi_wready     (s_axi_wready[gp]),
+                .s_axi_bid        (s_axi_bid[gp*AXI_ID_W +: AXI_ID_W]),
+                .s_axi_bresp      (s_axi_bresp[gp*2 +: 2]),
+                .s_axi_bvalid     (s_axi_bvalid[gp]),
+                .s_axi_bready     (s_axi_bready[gp]),
+                .s_axi_arid       (s_axi_arid[gp*AXI_ID_W +: AXI_ID_W]),
+                .s_axi_araddr     (s_axi_araddr[gp*AXI_ADDR_W +: AXI_ADDR_W]),
+                .s_axi_arlen      (s_axi_arlen[gp*8 +: 8]),
+                .s_axi_arsize     (s_axi_arsize[gp*3 +: 3]),
+                .s_axi_arburst    (s_axi_arburst[gp*2 +: 2]),
+                .s_axi_arlock     (s_axi_arlock[gp]),
+                .s_axi_arcache    (s_axi_arcache[gp*4 +: 4]),
+                .s_axi_arprot     (s_axi_arprot[gp*3 +: 3]),
+                .s_axi_arqos      (s_axi_arqos[gp*4 +: 4]),
+                .s_axi_arurgent   (s_axi_arurgent[gp]),
+                .s_axi_arvalid    (s_axi_arvalid[gp]),
+                .s_axi_arready    (s_axi_arready[gp]),
+                .s_axi_rid        (s_axi_rid[gp*AXI_ID_W +: AXI_ID_W]),
+                .s_axi_rdata      (s_axi_rdata[gp*AXI_DATA_W +: AXI_DATA_W]),
+                .s_axi_rresp      (s_axi_rresp[gp*2 +: 2]),
+                .s_axi_rlast      (s_axi_rlast[gp]),
+                .s_axi_rvalid     (s_axi_rvalid[gp]),
+                .s_axi_rready     (s_axi_rready[gp]),
+                .s_qreq_n         (s_qreq_n[gp]),
+                .s_qreq_n_sync    (s_qreq_n_sync[gp]),
+                .core_clk         (core_clk),
+                .core_rst_n       (core_rst_n),
+                .rst              (rst),
+                .test_en          (test_en),
+                .cfg_map_limit    (cfg_map_limit),
+                .cfg_port_urgent  (cfg_port_urgent[gp]),
                 .cfg_urgent_qos_en(cfg_urgent_qos_en),
-                .cfg_urgent_qos(cfg_urgent_qos),
-                .cfg_ctrl_en   (port_accept_en),
-                .rd_req_valid  (rd_req_valid[gp]),
-                .rd_req_ready  (rd_req_ready[gp]),
-                .rd_req_laddr  (rd_req_laddr[gp*LADDR_W +: LADDR_W]),
-                .rd_req_id     (rd_req_id[gp*AXI_ID_W +: AXI_ID_W]),
-                .rd_req_qos    (rd_req_qos[gp*4 +: 4]),
-                .rd_req_urgent (rd_req_urgent[gp]),
-                .rd_req_meta   (rd_req_meta[gp*META_W +: META_W]),
-                .rd_req_decerr (rd_req_decerr[gp]),
-                .wr_req_valid  (wr_req_valid[gp]),
-                .wr_req_ready  (wr_req_ready[gp]),
-                .wr_req_laddr  (wr_req_laddr[gp*LADDR_W +: LADDR_W]),
-                .wr_req_qos    (wr_req_qos[gp*4 +: 4]),
-                .wr_req_data   (wr_req_data[gp*LINE_W +: LINE_W]),
-                .wr_req_strb   (wr_req_strb[gp*LINE_BYTES +: LINE_BYTES]),
-                .wr_req_rmw    (wr_req_rmw[gp]),
-                .rsp_valid     (rsp_valid[gp]),
-                .rsp_ready     (rsp_ready[gp]),
-                .rsp_data      (rsp_data),
-                .rsp_id        (rsp_id),
-                .rsp_meta      (rsp_meta),
-                .rsp_uerr      (rsp_uerr),
-                .rsp_decerr    (rsp_decerr),
-                .rsp_line_done (rsp_line_done[gp]),
-                .port_stop     (port_stop[gp]),
-                .port_idle     (port_idle[gp]),
-                .s_axi_req_pend(s_axi_req_pend[gp])
-            );
-
-            // AMBA AXI4, A3.1.2: a slave drives BVALID and RVALID low during reset, from the
-            // edge at which ARESETn falls. The port's own reset arrives through its
-            // synchronizer two port cycles later, so the outputs are also masked by the pin
-            // itself (a static reset net; no timing path of the port logic goes through it).
-            assign s_axi_bvalid[gp] = port_bvalid[gp] & s_axi_aresetn[gp];
-            assign s_axi_rvalid[gp] = port_rvalid[gp] & s_axi_aresetn[gp];
-
-            // The port's core side may be clock gated: its wake request is synchronized on
-            // the free-running core clock.
-            fl_sync_bit #(
-                .WIDTH  (1),
-                .STAGES (2)
-            ) u_wake_sync (
-                .clk    (core_clk),
-                .rst    (rst),
-                .d      (s_axi_req_pend[gp]),
-                .q      (port_wake[gp])
-            );
-
-            // Not reset: the chain follows QREQn through the reset (the core reset synchronizer
-            // holds rst for its two stages after core_rst_n rises), so the Q-channel leaves
-            // reset in STOPPED or EXIT by the level of QREQn at the reset exit.
-            fl_sync_bit #(
-                .WIDTH      (1),
-                .STAGES     (2),
-                .RESET_VALUE(1'b1)
-            ) u_qreq_sync (
-                .clk    (core_clk),
-                .rst    (1'b0),
-                .d      (s_qreq_n[gp]),
-                .q      (s_qreq_n_sync[gp])
+                .cfg_urgent_qos   (cfg_urgent_qos),
+                .cfg_ctrl_en      (port_accept_en),
+                .port_clk_en      (port_clk_en[gp]),
+                .port_stop        (port_stop[gp]),
+                .port_idle        (port_idle[gp]),
+                .port_wake        (port_wake[gp]),
+                .rd_req_valid     (rd_req_valid[gp]),
+                .rd_req_ready     (rd_req_ready[gp]),
+                .rd_req_laddr     (rd_req_laddr[gp*LADDR_W +: LADDR_W]),
+                .rd_req_id        (rd_req_id[gp*AXI_ID_W +: AXI_ID_W]),
+                .rd_req_qos       (rd_req_qos[gp*4 +: 4]),
+                .rd_req_urgent    (rd_req_urgent[gp]),
+                .rd_req_meta      (rd_req_meta[gp*META_W +: META_W]),
+                .rd_req_decerr    (rd_req_decerr[gp]),
+                .wr_req_valid     (wr_req_valid[gp]),
+                .wr_req_ready     (wr_req_ready[gp]),
+                .wr_req_laddr     (wr_req_laddr[gp*LADDR_W +: LADDR_W]),
+                .wr_req_qos       (wr_req_qos[gp*4 +: 4]),
+                .wr_req_data      (wr_req_data[gp*LINE_W +: LINE_W]),
+                .wr_req_strb      (wr_req_strb[gp*LINE_BYTES +: LINE_BYTES]),
+                .wr_req_rmw       (wr_req_rmw[gp]),
+                .rsp_valid        (rsp_valid[gp]),
+                .rsp_ready        (rsp_ready[gp]),
+                .rsp_data         (rsp_data),
+                .rsp_id           (rsp_id),
+                .rsp_meta         (rsp_meta),
+                .rsp_uerr         (rsp_uerr),
+                .rsp_decerr       (rsp_decerr),
+                .rsp_line_done    (rsp_line_done[gp])
             );
         end
     endgenerate
 
-    // Not reset, like the port channels' synchronizers above.
+    // Not reset, like the port channels' synchronizers (fl_ddrc_port).
     fl_sync_bit #(
         .WIDTH      (1),
         .STAGES     (2),
@@ -844,780 +636,413 @@ module fl_ddrc #(
         .d      (qreq_n),
         .q      (qreq_n_sync)
     );
-
-    // ------------------------------------------------------------------ maintenance requester
-    fl_scrub #(
-        .LADDR_W        (LADDR_W),
-        .MAP_W          (MAP_W),
-        .LINE_BYTES     (LINE_BYTES),
-        .AXI_ID_W       (AXI_ID_W),
-        .NUM_RANKS      (NUM_RANKS),
-        .RANK_POS_BITS  (RANK_BITS)
-    ) u_scrub (
-        .clk            (unit_clk),
-        .rst            (rst),
-        .cfg_scrub_en   (cfg_scrub_en),
-        .cfg_scrub_interval(cfg_scrub_interval),
-        .cfg_map_limit  (cfg_map_limit),
-        .cfg_map_rank_pos(cfg_map_rank_pos),
-        .wb_idle        (wb_idle),
-        .train_req      (train_req),
-        .train_done     (train_done),
-        .train_pass     (train_pass),
-        .rd_req_valid   (rd_req_valid[NUM_PORTS]),
-        .rd_req_ready   (rd_req_ready[NUM_PORTS]),
-        .rd_req_laddr   (rd_req_laddr[NUM_PORTS*LADDR_W +: LADDR_W]),
-        .rd_req_id      (rd_req_id[NUM_PORTS*AXI_ID_W +: AXI_ID_W]),
-        .rd_req_qos     (rd_req_qos[NUM_PORTS*4 +: 4]),
-        .rd_req_urgent  (rd_req_urgent[NUM_PORTS]),
-        .rd_req_meta    (rd_req_meta[NUM_PORTS*META_W +: META_W]),
-        .rd_req_decerr  (rd_req_decerr[NUM_PORTS]),
-        .wr_req_valid   (wr_req_valid[NUM_PORTS]),
-        .wr_req_ready   (wr_req_ready[NUM_PORTS]),
-        .wr_req_laddr   (wr_req_laddr[NUM_PORTS*LADDR_W +: LADDR_W]),
-        .wr_req_qos     (wr_req_qos[NUM_PORTS*4 +: 4]),
-        .wr_req_data    (wr_req_data[NUM_PORTS*LINE_W +: LINE_W]),
-        .wr_req_strb    (wr_req_strb[NUM_PORTS*LINE_BYTES +: LINE_BYTES]),
-        .wr_req_rmw     (wr_req_rmw[NUM_PORTS]),
-        .rsp_valid      (rsp_valid[NUM_PORTS]),
-        .rsp_ready      (rsp_ready[NUM_PORTS]),
-        .rsp_data       (rsp_data),
-        .rsp_uerr       (rsp_uerr),
-        .rsp_cerr       (rsp_cerr),
-        .scrub_busy     (scrub_busy)
+    // ------------------------------------------------------------------ requester side
+    fl_ddrc_req #(
+        .NUM_PORTS           (NUM_PORTS),
+        .AXI_ID_W            (AXI_ID_W),
+        .LADDR_W             (LADDR_W),
+        .MAP_W               (MAP_W),
+        .LINE_BYTES          (LINE_BYTES),
+        .NUM_RANKS           (NUM_RANKS),
+        .RANK_BITS           (RANK_BITS),
+        .RDQ_DEPTH           (RDQ_DEPTH),
+        .ROB_DEPTH           (ROB_DEPTH),
+        .POS_W               (POS_W),
+        .PW_W                (PW_W),
+        .NREQ                (NREQ),
+        .ROB_W               (ROB_W)
+    ) u_req (
+        .unit_clk            (unit_clk),
+        .rst                 (rst),
+        // configuration
+        .cfg_scrub_en        (cfg_scrub_en),
+        .cfg_scrub_interval  (cfg_scrub_interval),
+        .cfg_map_limit       (cfg_map_limit),
+        .cfg_map_rank_pos    (cfg_map_rank_pos),
+        .cfg_bw_rd           (cfg_bw_rd),
+        .cfg_bw_wr           (cfg_bw_wr),
+        .cfg_urgent_grants   (cfg_urgent_grants),
+        .cfg_urgent_window   (cfg_urgent_window),
+        .cfg_rob_cap         (cfg_rob_cap),
+        .cfg_urgent_rob_rsv  (cfg_urgent_rob_rsv),
+        .cfg_urgent_rdq_rsv  (cfg_urgent_rdq_rsv),
+        .cfg_arb_weight      (cfg_arb_weight),
+        .cfg_arb_qos_en      (cfg_arb_qos_en),
+        .cfg_arb_age_limit   (cfg_arb_age_limit),
+        .cfg_sched_qos_en    (cfg_sched_qos_en),
+        .cfg_sched_qos_level (cfg_sched_qos_level),
+        // port requests
+        .port_rd_req_valid   (rd_req_valid),
+        .port_rd_req_ready   (rd_req_ready),
+        .port_rd_req_laddr   (rd_req_laddr),
+        .port_rd_req_id      (rd_req_id),
+        .port_rd_req_qos     (rd_req_qos),
+        .port_rd_req_urgent  (rd_req_urgent),
+        .port_rd_req_meta    (rd_req_meta),
+        .port_rd_req_decerr  (rd_req_decerr),
+        .port_wr_req_valid   (wr_req_valid),
+        .port_wr_req_ready   (wr_req_ready),
+        .port_wr_req_laddr   (wr_req_laddr),
+        .port_wr_req_qos     (wr_req_qos),
+        .port_wr_req_data    (wr_req_data),
+        .port_wr_req_strb    (wr_req_strb),
+        .port_wr_req_rmw     (wr_req_rmw),
+        // ROB responses
+        .port_rsp_valid      (rsp_valid),
+        .port_rsp_ready      (rsp_ready),
+        .rsp_data            (rsp_data),
+        .rsp_id              (rsp_id),
+        .rsp_meta            (rsp_meta),
+        .rsp_uerr            (rsp_uerr),
+        .rsp_decerr          (rsp_decerr),
+        .port_rsp_line_done  (rsp_line_done),
+        // training (init)
+        .train_req           (train_req),
+        .train_done          (train_done),
+        .train_pass          (train_pass),
+        // grants (queues)
+        .a_rd_valid          (a_rd_valid),
+        .a_rd_laddr          (a_rd_laddr),
+        .a_rd_decerr         (a_rd_decerr),
+        .a_rd_urgent         (a_rd_urgent),
+        .a_rd_hiqos          (a_rd_hiqos),
+        .a_rd_rob_idx        (a_rd_rob_idx),
+        .a_wr_valid          (a_wr_valid),
+        .a_wr_laddr          (a_wr_laddr),
+        .a_wr_data           (a_wr_data),
+        .a_wr_strb           (a_wr_strb),
+        .a_wr_rmw            (a_wr_rmw),
+        .a_wr_hiqos          (a_wr_hiqos),
+        .rdq_credit          (rdq_credit),
+        .wb_credit           (wb_credit),
+        .wb_idle             (wb_idle),
+        // forwarded lines
+        .fwd_req_valid       (fwd_req_valid),
+        .fwd_req_ready       (fwd_req_ready),
+        .fwd_valid           (fwd_valid),
+        .fwd_rob_idx         (fwd_rob_idx),
+        .fwd_data            (fwd_data),
+        .fwd_uerr            (fwd_uerr),
+        .fwd_credit          (fwd_credit),
+        // command side
+        .rd_issue_valid      (rd_issue_valid),
+        .rd_valid            (rd_valid),
+        .rd_rob_idx          (rd_rob_idx),
+        .rd_data             (rd_data),
+        .rd_uerr             (rd_uerr),
+        .rd_cerr             (rd_cerr),
+        // status and events
+        .rob_empty           (rob_empty),
+        .scrub_busy          (scrub_busy),
+        .bw_ev_rd_grant      (bw_ev_rd_grant),
+        .bw_ev_wr_grant      (bw_ev_wr_grant),
+        .bw_ev_rd_held       (bw_ev_rd_held),
+        .bw_ev_wr_held       (bw_ev_wr_held)
     );
 
-    assign rsp_line_done[NUM_PORTS] = rsp_valid[NUM_PORTS];
-
-    // ------------------------------------------------------------------ port arbiter
-    // Urgent budget (fl_arb_bw) on the ports' urgent flags; read admission: ROB line caps per
-    // requester and the urgent reserves, a read that is not admitted does not reach the
-    // arbiter's pick; bandwidth regulators (fl_arb_bw) on the admitted reads and the writes.
-    wire [NREQ-1:0]               rd_urgent_bud;
-    wire [NREQ-1:0]               adm_rd_valid;
-    wire [NREQ-1:0]               adm_rd_urgent;
-    wire [NREQ-1:0]               reg_rd_valid;
-    wire [NREQ-1:0]               reg_rd_wait;
-    wire [NREQ-1:0]               reg_wr_valid;
-    wire [NREQ-1:0]               reg_wr_wait;
-
-    fl_arb_bw #(
-        .NREQ           (NREQ),
-        .NUM_PORTS      (NUM_PORTS),
-        .LINE_BYTES     (LINE_BYTES)
-    ) u_bw (
-        .clk            (unit_clk),
-        .rst            (rst),
-        .cfg_bw_rd      (cfg_bw_rd),
-        .cfg_bw_wr      (cfg_bw_wr),
-        .cfg_urgent_grants(cfg_urgent_grants),
-        .cfg_urgent_window(cfg_urgent_window),
-        .rd_req_valid   (rd_req_valid),
-        .rd_req_urgent  (rd_req_urgent),
-        .rd_urgent_bud  (rd_urgent_bud),
-        .adm_rd_valid   (adm_rd_valid),
-        .adm_rd_urgent  (adm_rd_urgent),
-        .rd_reg_valid   (reg_rd_valid),
-        .rd_reg_wait    (reg_rd_wait),
-        .rd_req_ready   (rd_req_ready),
-        .wr_req_valid   (wr_req_valid),
-        .wr_reg_valid   (reg_wr_valid),
-        .wr_reg_wait    (reg_wr_wait),
-        .wr_req_ready   (wr_req_ready),
-        .ev_rd_grant    (bw_ev_rd_grant),
-        .ev_wr_grant    (bw_ev_wr_grant),
-        .ev_rd_held     (bw_ev_rd_held),
-        .ev_wr_held     (bw_ev_wr_held)
+    // ------------------------------------------------------------------ queue side
+    fl_ddrc_queue #(
+        .LADDR_W            (LADDR_W),
+        .MAP_W              (MAP_W),
+        .LINE_BYTES         (LINE_BYTES),
+        .NUM_RANKS          (NUM_RANKS),
+        .RANK_BITS          (RANK_BITS),
+        .BG_W               (BG_W),
+        .BA_W               (BA_W),
+        .ROW_W              (ROW_W),
+        .COL_W              (COL_W),
+        .RDQ_DEPTH          (RDQ_DEPTH),
+        .WB_LINES           (WB_LINES),
+        .ROB_DEPTH          (ROB_DEPTH),
+        .POS_W              (POS_W),
+        .BANK_W             (BANK_W),
+        .NBANK              (NBANK),
+        .ROB_W              (ROB_W),
+        .WB_W               (WB_W),
+        .RDQ_W              (RDQ_W)
+    ) u_queue (
+        .unit_clk           (unit_clk),
+        .rst                (rst),
+        // configuration
+        .cfg_map_rank_pos   (cfg_map_rank_pos),
+        .cfg_map_bg_pos     (cfg_map_bg_pos),
+        .cfg_map_ba_pos     (cfg_map_ba_pos),
+        .cfg_map_row_pos    (cfg_map_row_pos),
+        .cfg_map_col_pos    (cfg_map_col_pos),
+        .cfg_map_bg_xor_en  (cfg_map_bg_xor_en),
+        .cfg_map_bg_xor_pos (cfg_map_bg_xor_pos),
+        .cfg_map_row_w      (cfg_map_row_w),
+        .cfg_map_col_w      (cfg_map_col_w),
+        .cfg_ecc_en         (cfg_ecc_en),
+        // grants (arbiter)
+        .a_rd_valid         (a_rd_valid),
+        .a_rd_laddr         (a_rd_laddr),
+        .a_rd_decerr        (a_rd_decerr),
+        .a_rd_urgent        (a_rd_urgent),
+        .a_rd_hiqos         (a_rd_hiqos),
+        .a_rd_rob_idx       (a_rd_rob_idx),
+        .a_wr_valid         (a_wr_valid),
+        .a_wr_laddr         (a_wr_laddr),
+        .a_wr_data          (a_wr_data),
+        .a_wr_strb          (a_wr_strb),
+        .a_wr_rmw           (a_wr_rmw),
+        .a_wr_hiqos         (a_wr_hiqos),
+        .rdq_credit         (rdq_credit),
+        .wb_credit          (wb_credit),
+        // forwarded lines (ROB)
+        .fwd_req_valid      (fwd_req_valid),
+        .fwd_req_ready      (fwd_req_ready),
+        .fwd_valid          (fwd_valid),
+        .fwd_rob_idx        (fwd_rob_idx),
+        .fwd_data           (fwd_data),
+        .fwd_uerr           (fwd_uerr),
+        .fwd_credit         (fwd_credit),
+        // read queue export
+        .rq_valid           (rq_valid),
+        .rq_bank            (rq_bank),
+        .rq_row             (rq_row),
+        .rq_col             (rq_col),
+        .rq_tag             (rq_tag),
+        .rq_hit             (rq_hit),
+        .rq_urgent          (rq_urgent),
+        .rq_hiqos           (rq_hiqos),
+        .rq_older           (rq_older),
+        .rq_act_hit         (rq_act_hit),
+        .rq_alloc_hit       (rq_alloc_hit),
+        .rq_alloc_bank      (rq_alloc_bank),
+        // write queue export
+        .wq_valid           (wq_valid),
+        .wq_bank            (wq_bank),
+        .wq_row             (wq_row),
+        .wq_col             (wq_col),
+        .wq_hit             (wq_hit),
+        .wq_block           (wq_block),
+        .wq_fill            (wq_fill),
+        .wq_fill_rd         (wq_fill_rd),
+        .wq_hiqos           (wq_hiqos),
+        .wq_older           (wq_older),
+        .wq_act_hit         (wq_act_hit),
+        .wq_alloc_hit       (wq_alloc_hit),
+        .wq_alloc_bank      (wq_alloc_bank),
+        .wrq_count          (wrq_count),
+        .rank_pend          (rank_pend),
+        // command side
+        .bank_open          (bank_open),
+        .bank_row           (bank_row),
+        .cmd_col_valid      (cmd_col_valid),
+        .cmd_col_ap         (cmd_col_ap),
+        .cmd_col_bank       (cmd_col_bank),
+        .cmd_row_valid      (cmd_row_valid),
+        .cmd_row_type       (cmd_row_type),
+        .cmd_row_bank       (cmd_row_bank),
+        .cmd_row_addr       (cmd_row_addr),
+        .rd_issue_valid     (rd_issue_valid),
+        .rd_issue_idx       (rd_issue_idx),
+        .wr_issue_valid     (wr_issue_valid),
+        .wr_issue_idx       (wr_issue_idx),
+        .wr_issue_fill      (wr_issue_fill),
+        // DFI datapath
+        .drain_req_valid    (drain_req_valid),
+        .drain_req_line     (drain_req_line),
+        .drain_rsp_valid    (drain_rsp_valid),
+        .drain_rsp_data     (drain_rsp_data),
+        .drain_rsp_strb     (drain_rsp_strb),
+        .drain_rsp_poison   (drain_rsp_poison),
+        .fill_valid         (fill_valid),
+        .fill_line          (fill_line),
+        .fill_data          (fill_data),
+        .fill_uerr          (fill_uerr),
+        // status and events
+        .rdq_empty          (rdq_empty),
+        .wrq_empty          (wrq_empty),
+        .wb_idle            (wb_idle),
+        .wb_poison_ev       (wb_poison_ev)
     );
 
-    fl_arb_admit #(
-        .NREQ           (NREQ),
-        .ROB_DEPTH      (ROB_DEPTH),
-        .RDQ_DEPTH      (RDQ_DEPTH)
-    ) u_admit (
-        .clk            (unit_clk),
-        .rst            (rst),
-        .cfg_rob_cap    (cfg_rob_cap),
-        .cfg_urgent_rob_rsv(cfg_urgent_rob_rsv),
-        .cfg_urgent_rdq_rsv(cfg_urgent_rdq_rsv),
-        .rd_req_valid   (rd_req_valid),
-        .rd_req_urgent  (rd_urgent_bud),
-        .rd_req_decerr  (rd_req_decerr),
-        .rd_req_ready   (rd_req_ready),
-        .rob_rel        (rsp_valid),
-        .line_done      (rsp_line_done),
-        .rdq_rel_dram   (rd_issue_valid),
-        .rdq_rel_fwd    (fwd_req_valid && fwd_req_ready),
-        .adm_rd_valid   (adm_rd_valid),
-        .adm_rd_urgent  (adm_rd_urgent)
-    );
-
-    fl_arb #(
-        .NREQ           (NREQ),
-        .LADDR_W        (LADDR_W),
-        .AXI_ID_W       (AXI_ID_W),
-        .META_W         (META_W),
-        .LINE_W         (LINE_W),
-        .LINE_BYTES     (LINE_BYTES),
-        .ROB_W          (ROB_W),
-        .PW_W           (PW_W)
-    ) u_arb (
-        .clk            (unit_clk),
-        .rst            (rst),
-        .cfg_arb_weight (cfg_arb_weight),
-        .cfg_arb_qos_en (cfg_arb_qos_en),
-        .cfg_arb_age_limit(cfg_arb_age_limit),
-        .cfg_sched_qos_en(cfg_sched_qos_en),
-        .cfg_sched_qos_level(cfg_sched_qos_level),
-        .rd_req_valid   (reg_rd_valid),
-        .rd_req_ready   (rd_req_ready),
-        .rd_req_laddr   (rd_req_laddr),
-        .rd_req_id      (rd_req_id),
-        .rd_req_qos     (rd_req_qos),
-        .rd_req_urgent  (adm_rd_urgent),
-        .rd_req_meta    (rd_req_meta),
-        .rd_req_decerr  (rd_req_decerr),
-        .rd_req_wait    (reg_rd_wait),
-        .wr_req_valid   (reg_wr_valid),
-        .wr_req_ready   (wr_req_ready),
-        .wr_req_laddr   (wr_req_laddr),
-        .wr_req_qos     (wr_req_qos),
-        .wr_req_data    (wr_req_data),
-        .wr_req_strb    (wr_req_strb),
-        .wr_req_rmw     (wr_req_rmw),
-        .wr_req_wait    (reg_wr_wait),
-        .rob_alloc_valid(rob_alloc_valid),
-        .rob_alloc_idx  (rob_alloc_idx),
-        .rob_alloc      (rob_alloc),
-        .rdq_credit     (rdq_credit),
-        .wb_credit      (wb_credit),
-        .a_rd_valid     (a_rd_valid),
-        .a_rd_req       (a_rd_req),
-        .a_rd_laddr     (a_rd_laddr),
-        .a_rd_id        (a_rd_id),
-        .a_rd_meta      (a_rd_meta),
-        .a_rd_decerr    (a_rd_decerr),
-        .a_rd_urgent    (a_rd_urgent),
-        .a_rd_hiqos     (a_rd_hiqos),
-        .a_rd_rob_idx   (a_rd_rob_idx),
-        .a_wr_valid     (a_wr_valid),
-        .a_wr_req       (a_wr_req),
-        .a_wr_laddr     (a_wr_laddr),
-        .a_wr_data      (a_wr_data),
-        .a_wr_strb      (a_wr_strb),
-        .a_wr_rmw       (a_wr_rmw),
-        .a_wr_hiqos     (a_wr_hiqos)
-    );
-
-    // ------------------------------------------------------------------ address mappers
-    fl_addr_map #(
-        .LADDR_W        (LADDR_W),
-        .MAP_W          (MAP_W),
-        .RANK_BITS      (RANK_BITS),
-        .BG_W           (BG_W),
-        .BA_W           (BA_W),
-        .ROW_W          (ROW_W),
-        .COL_W          (COL_W),
-        .POS_W          (POS_W),
-        .USER_W         (RM_USER_W)
-    ) u_map_rd (
-        .clk            (unit_clk),
-        .rst            (rst),
-        .cfg_map_rank_pos(cfg_map_rank_pos),
-        .cfg_map_bg_pos (cfg_map_bg_pos),
-        .cfg_map_ba_pos (cfg_map_ba_pos),
-        .cfg_map_row_pos(cfg_map_row_pos),
-        .cfg_map_col_pos(cfg_map_col_pos),
-        .cfg_map_bg_xor_en(cfg_map_bg_xor_en),
-        .cfg_map_bg_xor_pos(cfg_map_bg_xor_pos),
-        .cfg_map_row_w  (cfg_map_row_w),
-        .cfg_map_col_w  (cfg_map_col_w),
-        .s_valid        (a_rd_valid),
-        .s_laddr        (a_rd_laddr),
-        .s_user         ({a_rd_hiqos, a_rd_urgent, a_rd_decerr, a_rd_rob_idx}),
-        .m_valid        (mr_valid),
-        .m_laddr        (mr_laddr),
-        .m_user         (mr_user),
-        .m_rank         (mr_rank),
-        .m_bg           (mr_bg),
-        .m_ba           (mr_ba),
-        .m_row          (mr_row),
-        .m_col          (mr_col)
-    );
-
-    fl_addr_map #(
-        .LADDR_W        (LADDR_W),
-        .MAP_W          (MAP_W),
-        .RANK_BITS      (RANK_BITS),
-        .BG_W           (BG_W),
-        .BA_W           (BA_W),
-        .ROW_W          (ROW_W),
-        .COL_W          (COL_W),
-        .POS_W          (POS_W),
-        .USER_W         (WM_USER_W)
-    ) u_map_wr (
-        .clk            (unit_clk),
-        .rst            (rst),
-        .cfg_map_rank_pos(cfg_map_rank_pos),
-        .cfg_map_bg_pos (cfg_map_bg_pos),
-        .cfg_map_ba_pos (cfg_map_ba_pos),
-        .cfg_map_row_pos(cfg_map_row_pos),
-        .cfg_map_col_pos(cfg_map_col_pos),
-        .cfg_map_bg_xor_en(cfg_map_bg_xor_en),
-        .cfg_map_bg_xor_pos(cfg_map_bg_xor_pos),
-        .cfg_map_row_w  (cfg_map_row_w),
-        .cfg_map_col_w  (cfg_map_col_w),
-        .s_valid        (a_wr_valid),
-        .s_laddr        (a_wr_laddr),
-        .s_user         ({a_wr_hiqos, a_wr_rmw, a_wr_strb, a_wr_data}),
-        .m_valid        (mw_valid),
-        .m_laddr        (mw_laddr),
-        .m_user         (mw_user),
-        .m_rank         (mw_rank),
-        .m_bg           (mw_bg),
-        .m_ba           (mw_ba),
-        .m_row          (mw_row),
-        .m_col          (mw_col)
-    );
-
-    // ------------------------------------------------------------------ write data buffer
-    fl_wbuf #(
-        .LADDR_W        (LADDR_W),
-        .LINE_BYTES     (LINE_BYTES),
-        .WB_LINES       (WB_LINES),
-        .ROB_W          (ROB_W),
-        .RC_USER_W      (RC_USER_W),
-        .WI_USER_W      (WI_USER_W)
-    ) u_wbuf (
-        .clk            (unit_clk),
-        .rst            (rst),
-        .cfg_ecc_en     (cfg_ecc_en),
-        .a_wr_valid     (a_wr_valid),
-        .rc_valid       (mr_valid && !mr_user[ROB_W]),
-        .rc_laddr       (mr_laddr),
-        .rc_user        ({mr_rank, mr_bg, mr_ba, mr_row, mr_col, mr_user}),
-        .rco_valid      (rco_valid),
-        .rco_user       (rco_user),
-        .rco_fwd        (rco_fwd),
-        .rco_line       (rco_line),
-        .wi_valid       (mw_valid),
-        .wi_laddr       (mw_laddr),
-        .wi_data        (mw_user[LINE_W-1:0]),
-        .wi_strb        (mw_user[LINE_W +: LINE_BYTES]),
-        .wi_rmw         (mw_user[LINE_W+LINE_BYTES]),
-        .wi_user        ({mw_rank, mw_bg, mw_ba, mw_row, mw_col,
-                          mw_user[LINE_W+LINE_BYTES+1]}),
-        .wao_valid      (wao_valid),
-        .wao_line       (wao_line),
-        .wao_user       (wao_user),
-        .wao_prev_valid (wao_prev_valid),
-        .wao_prev_line  (wao_prev_line),
-        .wb_credit      (wb_credit),
-        .wb_need_fill   (wb_need_fill),
-        .wb_fwd_ok      (wb_fwd_ok),
-        .wb_idle        (wb_idle),
-        .wb_poison_ev   (wb_poison_ev),
-        .rdq_line_ref   (rdq_line_ref),
-        .drain_req_valid(drain_req_valid),
-        .drain_req_line (drain_req_line),
-        .drain_rsp_valid(drain_rsp_valid),
-        .drain_rsp_data (drain_rsp_data),
-        .drain_rsp_strb (drain_rsp_strb),
-        .drain_rsp_poison(drain_rsp_poison),
-        .fill_valid     (fill_valid),
-        .fill_line      (fill_line),
-        .fill_data      (fill_data),
-        .fill_uerr      (fill_uerr),
-        .fill_issue_valid(wr_issue_valid && wr_issue_fill),
-        .fill_issue_line(wr_issue_idx),
-        .fwd_req_valid  (fwd_req_valid),
-        .fwd_req_ready  (fwd_req_ready),
-        .fwd_req_line   (fwd_req_line),
-        .fwd_req_rob_idx(fwd_req_rob_idx),
-        .fwd_credit     (fwd_credit),
-        .fwd_valid      (fwd_valid),
-        .fwd_rob_idx    (fwd_rob_idx),
-        .fwd_data       (fwd_data),
-        .fwd_uerr       (fwd_uerr)
-    );
-
-    // ------------------------------------------------------------------ transaction queues
-    // rco_user = {bank, row, col, urgent, decerr, rob_idx}; DECERR pieces never reach the
-    // buffer's read check (rc_valid is gated above), so rco never carries one.
-    fl_rdq #(
-        .DEPTH          (RDQ_DEPTH),
-        .BANK_W         (BANK_W),
-        .NBANK          (NBANK),
-        .ROW_W          (ROW_W),
-        .COL_W          (COL_W),
-        .ROB_W          (ROB_W),
-        .WB_LINES       (WB_LINES),
-        .NUM_RANKS      (NUM_RANKS)
-    ) u_rdq (
-        .clk            (unit_clk),
-        .rst            (rst),
-        .a_rd_valid     (a_rd_valid),
-        .a_rd_decerr    (a_rd_decerr),
-        .rdq_credit     (rdq_credit),
-        .in_valid       (rco_valid),
-        .in_bank        (rco_user[RC_USER_W-1 -: BANK_W]),
-        .in_row         (rco_user[RM_USER_W+COL_W +: ROW_W]),
-        .in_col         (rco_user[RM_USER_W +: COL_W]),
-        .in_rob_idx     (rco_user[ROB_W-1:0]),
-        .in_urgent      (rco_user[ROB_W+1]),
-        .in_hiqos       (rco_user[ROB_W+2]),
-        .in_fwd         (rco_fwd),
-        .in_line        (rco_line),
-        .rdq_alloc_idx  (rdq_alloc_idx),
-        .bank_open      (bank_open),
-        .bank_row       (bank_row),
-        .cmd_col_valid  (cmd_col_valid),
-        .cmd_col_ap     (cmd_col_ap),
-        .cmd_col_bank   (cmd_col_bank),
-        .cmd_row_valid  (cmd_row_valid),
-        .cmd_row_type   (cmd_row_type),
-        .cmd_row_bank   (cmd_row_bank),
-        .cmd_row_addr   (cmd_row_addr),
-        .q_valid        (rq_valid),
-        .q_bank         (rq_bank),
-        .q_row          (rq_row),
-        .q_col          (rq_col),
-        .q_tag          (rq_tag),
-        .q_hit          (rq_hit),
-        .q_urgent       (rq_urgent),
-        .q_hiqos        (rq_hiqos),
-        .q_older        (rq_older),
-        .q_act_hit      (rq_act_hit),
-        .q_alloc_hit    (rq_alloc_hit),
-        .rd_issue_valid (rd_issue_valid),
-        .rd_issue_idx   (rd_issue_idx),
-        .wb_fwd_ok      (wb_fwd_ok),
-        .fwd_req_valid  (fwd_req_valid),
-        .fwd_req_ready  (fwd_req_ready),
-        .fwd_req_line   (fwd_req_line),
-        .fwd_req_rob_idx(fwd_req_rob_idx),
-        .rdq_line_ref   (rdq_line_ref),
-        .rdq_rank_pend  (rdq_rank_pend),
-        .rdq_empty      (rdq_empty)
-    );
-
-    fl_wrq #(
-        .DEPTH          (WB_LINES),
-        .BANK_W         (BANK_W),
-        .NBANK          (NBANK),
-        .ROW_W          (ROW_W),
-        .COL_W          (COL_W),
-        .RDQ_DEPTH      (RDQ_DEPTH),
-        .NUM_RANKS      (NUM_RANKS)
-    ) u_wrq (
-        .clk            (unit_clk),
-        .rst            (rst),
-        .in_valid       (wao_valid),
-        .in_idx         (wao_line),
-        .in_bank        (wao_user[WI_USER_W-1 -: BANK_W]),
-        .in_row         (wao_user[1+COL_W +: ROW_W]),
-        .in_col         (wao_user[1 +: COL_W]),
-        .in_prev_valid  (wao_prev_valid),
-        .in_hiqos       (wao_user[0]),
-        .in_prev_idx    (wao_prev_line),
-        .rd_in_valid    (rco_valid && !rco_fwd),
-        .rd_in_idx      (rdq_alloc_idx),
-        .rd_in_bank     (rco_user[RC_USER_W-1 -: BANK_W]),
-        .rd_in_row      (rco_user[RM_USER_W+COL_W +: ROW_W]),
-        .rd_in_col      (rco_user[RM_USER_W +: COL_W]),
-        .rq_valid       (rq_valid),
-        .rq_bank        (rq_bank),
-        .rq_row         (rq_row),
-        .rq_col         (rq_col),
-        .rd_issue_valid (rd_issue_valid),
-        .rd_issue_idx   (rd_issue_idx),
-        .wb_need_fill   (wb_need_fill),
-        .rd_wait_line   (rdq_line_ref),
-        .bank_open      (bank_open),
-        .bank_row       (bank_row),
-        .cmd_col_valid  (cmd_col_valid),
-        .cmd_col_ap     (cmd_col_ap),
-        .cmd_col_bank   (cmd_col_bank),
-        .cmd_row_valid  (cmd_row_valid),
-        .cmd_row_type   (cmd_row_type),
-        .cmd_row_bank   (cmd_row_bank),
-        .cmd_row_addr   (cmd_row_addr),
-        .q_valid        (wq_valid),
-        .q_bank         (wq_bank),
-        .q_row          (wq_row),
-        .q_col          (wq_col),
-        .q_hit          (wq_hit),
-        .q_block        (wq_block),
-        .q_fill         (wq_fill),
-        .q_fill_rd      (wq_fill_rd),
-        .q_hiqos        (wq_hiqos),
-        .q_older        (wq_older),
-        .q_act_hit      (wq_act_hit),
-        .q_alloc_hit    (wq_alloc_hit),
-        .wr_issue_valid (wr_issue_valid),
-        .wr_issue_idx   (wr_issue_idx),
-        .wr_issue_fill  (wr_issue_fill),
-        .wrq_count      (wrq_count),
-        .wrq_rank_pend  (wrq_rank_pend),
-        .wrq_empty      (wrq_empty)
-    );
-
-    // ------------------------------------------------------------------ scheduler
-    fl_sched #(
-        .RDQ_DEPTH      (RDQ_DEPTH),
-        .WRQ_DEPTH      (WB_LINES),
-        .BANK_W         (BANK_W),
-        .NBANK          (NBANK),
-        .BG_W           (BG_W),
-        .BA_W           (BA_W),
-        .ROW_W          (ROW_W),
-        .COL_W          (COL_W),
-        .ROB_W          (ROB_W),
-        .TAG_W          (TAG_W),
-        .NUM_RANKS      (NUM_RANKS)
-    ) u_sched (
-        .clk            (sched_clk),
-        .rst            (rst),
-        .cfg_sched_mode (cfg_sched_mode),
-        .cfg_wr_hi_wm   (cfg_wr_hi_wm),
-        .cfg_wr_lo_wm   (cfg_wr_lo_wm),
-        .cfg_sched_age_limit(cfg_sched_age_limit),
-        .cfg_ap_en      (cfg_ap_en),
-        .cfg_hist_period(cfg_hist_period),
-        .cfg_hist_hi_ratio(cfg_hist_hi_ratio),
-        .cfg_hist_lo_ratio(cfg_hist_lo_ratio),
-        .cfg_timing     (cfg_timing),
-        .rq_valid       (rq_valid),
-        .rq_bank        (rq_bank),
-        .rq_row         (rq_row),
-        .rq_col         (rq_col),
-        .rq_tag         (rq_tag),
-        .rq_hit         (rq_hit),
-        .rq_urgent      (rq_urgent),
-        .rq_hiqos       (rq_hiqos),
-        .rq_older       (rq_older),
-        .rq_act_hit     (rq_act_hit),
-        .rq_alloc_hit   (rq_alloc_hit),
-        .rq_alloc_bank  (rco_user[RC_USER_W-1 -: BANK_W]),
-        .wq_valid       (wq_valid),
-        .wq_bank        (wq_bank),
-        .wq_row         (wq_row),
-        .wq_col         (wq_col),
-        .wq_hit         (wq_hit),
-        .wq_block       (wq_block),
-        .wq_fill        (wq_fill),
-        .wq_fill_rd     (wq_fill_rd),
-        .wq_hiqos       (wq_hiqos),
-        .wq_older       (wq_older),
-        .wq_act_hit     (wq_act_hit),
-        .wq_alloc_hit   (wq_alloc_hit),
-        .wq_alloc_bank  (wao_user[WI_USER_W-1 -: BANK_W]),
-        .wrq_count      (wrq_count),
-        .a_rd_valid     (a_rd_valid),
-        .a_wr_valid     (a_wr_valid),
-        .bank_open      (bank_open),
-        .bank_rd_ok     (bank_rd_ok),
-        .bank_wr_ok     (bank_wr_ok),
-        .bank_act_ok    (bank_act_ok),
-        .bank_pre_ok    (bank_pre_ok),
-        .bank_rda_ok    (bank_rda_ok),
-        .wra_ok         (wra_ok),
-        .bank_rd_ph     (bank_rd_ph),
-        .bank_wr_ph     (bank_wr_ph),
-        .bank_act_ph    (bank_act_ph),
-        .bank_pre_ph    (bank_pre_ph),
-        .rank_ref_ok    (rank_ref_ok),
-        .rank_mrs_ok    (rank_mrs_ok),
-        .rank_zq_ok     (rank_zq_ok),
-        .rank_sr_ok     (rank_sr_ok),
-        .rank_pd_ok     (rank_pd_ok),
-        .ref_req        (ref_req),
-        .ref_force      (ref_force),
-        .zq_req         (zq_req),
-        .pwr_req_valid  (pwr_req_valid),
-        .pwr_req_type   (pwr_req_type),
-        .pwr_req_rank   (pwr_req_rank),
-        .pwr_req_ready  (pwr_req_ready),
-        .rank_block     (rank_block),
-        .upd_block      (upd_block),
-        .init_cmd_valid (init_cmd_valid),
-        .init_cmd_type  (init_cmd_type),
-        .init_cmd_bank  (init_cmd_bank),
-        .init_cmd_addr  (init_cmd_addr),
-        .init_cmd_ready (init_cmd_ready),
-        .init_done      (sched_run),
-        .rd_issue_valid (rd_issue_valid),
-        .rd_issue_idx   (rd_issue_idx),
-        .wr_issue_valid (wr_issue_valid),
-        .wr_issue_idx   (wr_issue_idx),
-        .wr_issue_fill  (wr_issue_fill),
-        .cmd_col_valid  (cmd_col_valid),
-        .cmd_col_write  (cmd_col_write),
-        .cmd_col_ap     (cmd_col_ap),
-        .cmd_col_bank   (cmd_col_bank),
-        .cmd_col_col    (cmd_col_col),
-        .cmd_col_phase  (cmd_col_phase),
-        .cmd_col_tag    (cmd_col_tag),
-        .cmd_row_valid  (cmd_row_valid),
-        .cmd_row_type   (cmd_row_type),
-        .cmd_row_bank   (cmd_row_bank),
-        .cmd_row_addr   (cmd_row_addr),
-        .cmd_row_phase  (cmd_row_phase),
-        .sched_table    (sched_table),
-        .sched_idle     (sched_idle),
-        .ev_row_hit     (ev_row_hit),
-        .ev_row_miss    (ev_row_miss)
-    );
-
-    // ------------------------------------------------------------------ bank machines, timing
-    fl_bank #(
-        .NBANK          (NBANK),
-        .BANK_W         (BANK_W),
-        .NUM_RANKS      (NUM_RANKS),
-        .BG_W           (BG_W),
-        .BA_W           (BA_W),
-        .ROW_W          (ROW_W)
-    ) u_bank (
-        .clk            (bank_clk),
-        .rst            (rst),
-        .cfg_timing     (cfg_timing),
-        .cfg_fgr_mode   (cfg_fgr_mode),
-        .cmd_col_valid  (cmd_col_valid),
-        .cmd_col_write  (cmd_col_write),
-        .cmd_col_ap     (cmd_col_ap),
-        .cmd_col_bank   (cmd_col_bank),
-        .cmd_col_phase  (cmd_col_phase),
-        .cmd_row_valid  (cmd_row_valid),
-        .cmd_row_type   (cmd_row_type),
-        .cmd_row_bank   (cmd_row_bank),
-        .cmd_row_addr   (cmd_row_addr),
-        .cmd_row_phase  (cmd_row_phase),
-        .bank_open      (bank_open),
-        .bank_row       (bank_row),
-        .bank_rd_ok     (bank_rd_ok),
-        .bank_wr_ok     (bank_wr_ok),
-        .bank_act_ok    (bank_act_ok),
-        .bank_pre_ok    (bank_pre_ok),
-        .bank_rda_ok    (bank_rda_ok),
-        .wra_ok         (wra_ok),
-        .bank_rd_ph     (bank_rd_ph),
-        .bank_wr_ph     (bank_wr_ph),
-        .bank_act_ph    (bank_act_ph),
-        .bank_pre_ph    (bank_pre_ph),
-        .rank_ref_ok    (rank_ref_ok),
-        .rank_mrs_ok    (rank_mrs_ok),
-        .rank_zq_ok     (rank_zq_ok),
-        .rank_sr_ok     (rank_sr_ok),
-        .rank_pd_ok     (rank_pd_ok)
-    );
-
-    // ------------------------------------------------------------------ refresh and ZQ
-    fl_refresh #(
-        .NUM_RANKS(NUM_RANKS),
-        .RDQ_DEPTH(RDQ_DEPTH),
-        .WRQ_DEPTH(WB_LINES),
-        .BANK_W   (BANK_W)
-    ) u_refresh (
-        .clk            (refresh_clk),
-        .rst            (rst),
-        .cfg_timing     (cfg_timing),
-        .cfg_ref_en     (cfg_ref_en),
-        .cfg_ref_postpone_max(cfg_ref_postpone_max),
-        .cfg_fgr_mode   (cfg_fgr_mode),
-        .cfg_zq_en      (cfg_zq_en),
-        .cfg_zq_interval(cfg_zq_interval),
-        .init_done      (init_done),
-        .rank_sr        (rank_sr),
-        .rank_pend      (rdq_rank_pend | wrq_rank_pend),
-        .timer_restart  (freq_ref_restart),
-        .rank_sre_pend  (rank_sre_pend),
-        .rq_hit         (rq_hit),
-        .rq_bank        (rq_bank),
-        .wq_hit         (wq_hit),
-        .wq_bank        (wq_bank),
-        .cmd_row_valid  (cmd_row_valid),
-        .cmd_row_type   (cmd_row_type),
-        .cmd_row_rank   (cmd_row_bank[BANK_W-1]),
-        .ref_req        (ref_req),
-        .ref_force      (ref_force),
-        .zq_req         (zq_req),
-        .maint_due      (maint_due),
-        .sre_block      (sre_block),
-        .ref_pending    (ref_pending),
-        .ev_refresh     (ev_refresh)
-    );
-
-    // ------------------------------------------------------------------ DFI datapath
-    fl_dfi #(
-        .DQ_W           (DQ_W),
-        .ECC_W          (ECC_W),
-        .NUM_RANKS      (NUM_RANKS),
-        .BANK_W         (BANK_W),
-        .BG_W           (BG_W),
-        .BA_W           (BA_W),
-        .ROW_W          (ROW_W),
-        .COL_W          (COL_W),
-        .ROB_W          (ROB_W),
-        .WB_W           (WB_W),
-        .TAG_W          (TAG_W),
-        .ROB_DEPTH      (ROB_DEPTH)
-    ) u_dfi (
-        .clk            (dfi_clk),
-        .rst            (rst),
-        .cfg_timing     (cfg_timing),
-        .cfg_odt_wr_map (cfg_odt_wr_map),
-        .cfg_odt_rd_map (cfg_odt_rd_map),
-        .cfg_ecc_en     (cfg_ecc_en),
-        .cfg_inj_arm    (cfg_inj_arm),
-        .cfg_inj_data_mask(cfg_inj_data_mask),
-        .cfg_inj_ecc_mask(cfg_inj_ecc_mask),
-        .inj_done       (inj_done),
-        .init_done      (init_done),
-        .init_reset_n   (init_reset_n),
-        .init_cke       (init_cke),
-        .cmd_col_valid  (cmd_col_valid),
-        .cmd_col_write  (cmd_col_write),
-        .cmd_col_ap     (cmd_col_ap),
-        .cmd_col_bank   (cmd_col_bank),
-        .cmd_col_col    (cmd_col_col),
-        .cmd_col_phase  (cmd_col_phase),
-        .cmd_col_tag    (cmd_col_tag),
-        .cmd_row_valid  (cmd_row_valid),
-        .cmd_row_type   (cmd_row_type),
-        .cmd_row_bank   (cmd_row_bank),
-        .cmd_row_addr   (cmd_row_addr),
-        .cmd_row_phase  (cmd_row_phase),
-        .drain_req_valid(drain_req_valid),
-        .drain_req_line (drain_req_line),
-        .drain_rsp_valid(drain_rsp_valid),
-        .drain_rsp_data (drain_rsp_data),
-        .drain_rsp_strb (drain_rsp_strb),
-        .drain_rsp_poison(drain_rsp_poison),
-        .fill_valid     (fill_valid),
-        .fill_line      (fill_line),
-        .fill_data      (fill_data),
-        .fill_uerr      (fill_uerr),
-        .rd_valid       (rd_valid),
-        .rd_rob_idx     (rd_rob_idx),
-        .rd_data        (rd_data),
-        .rd_uerr        (rd_uerr),
-        .rd_cerr        (rd_cerr),
-        .ecc_ev_cerr    (ecc_ev_cerr),
-        .ecc_ev_uerr    (ecc_ev_uerr),
-        .ecc_ev_bank    (ecc_ev_bank),
-        .ecc_ev_row     (ecc_ev_row),
-        .ecc_ev_col     (ecc_ev_col),
-        .ecc_ev_syndrome(ecc_ev_syndrome),
-        .ev_rd_data     (ev_rd_data),
-        .ev_wr_data     (ev_wr_data),
-        .dp_idle        (dp_idle),
-        .dfi_address    ({dfi_address_p3, dfi_address_p2, dfi_address_p1, dfi_address_p0}),
-        .dfi_bank       ({dfi_bank_p3, dfi_bank_p2, dfi_bank_p1, dfi_bank_p0}),
-        .dfi_bg         ({dfi_bg_p3, dfi_bg_p2, dfi_bg_p1, dfi_bg_p0}),
-        .dfi_act_n      ({dfi_act_n_p3, dfi_act_n_p2, dfi_act_n_p1, dfi_act_n_p0}),
-        .dfi_cs_n       ({dfi_cs_n_p3, dfi_cs_n_p2, dfi_cs_n_p1, dfi_cs_n_p0}),
-        .dfi_cke        ({dfi_cke_p3, dfi_cke_p2, dfi_cke_p1, dfi_cke_p0}),
-        .dfi_odt        ({dfi_odt_p3, dfi_odt_p2, dfi_odt_p1, dfi_odt_p0}),
-        .dfi_reset_n    ({dfi_reset_n_p3, dfi_reset_n_p2, dfi_reset_n_p1, dfi_reset_n_p0}),
-        .dfi_wrdata_en  ({dfi_wrdata_en_p3, dfi_wrdata_en_p2, dfi_wrdata_en_p1,
-                          dfi_wrdata_en_p0}),
-        .dfi_wrdata     ({dfi_wrdata_p3, dfi_wrdata_p2, dfi_wrdata_p1, dfi_wrdata_p0}),
-        .dfi_wrdata_mask({dfi_wrdata_mask_p3, dfi_wrdata_mask_p2, dfi_wrdata_mask_p1,
-                          dfi_wrdata_mask_p0}),
-        .dfi_rddata_en  ({dfi_rddata_en_p3, dfi_rddata_en_p2, dfi_rddata_en_p1,
-                          dfi_rddata_en_p0}),
-        .dfi_rddata     ({dfi_rddata_p3, dfi_rddata_p2, dfi_rddata_p1, dfi_rddata_p0}),
-        .dfi_rddata_valid({dfi_rddata_valid_p3, dfi_rddata_valid_p2, dfi_rddata_valid_p1,
-                           dfi_rddata_valid_p0})
-    );
-
-    // ------------------------------------------------------------------ read reorder buffer
-    fl_rob #(
-        .DEPTH          (ROB_DEPTH),
-        .NREQ           (NREQ),
-        .AXI_ID_W       (AXI_ID_W),
-        .META_W         (META_W),
-        .LINE_W         (LINE_W)
-    ) u_rob (
-        .clk            (unit_clk),
-        .rst            (rst),
-        .rob_alloc_valid(rob_alloc_valid),
-        .rob_alloc_idx  (rob_alloc_idx),
-        .rob_alloc      (rob_alloc),
-        .a_rd_valid     (a_rd_valid),
-        .a_rd_req       (a_rd_req),
-        .a_rd_id        (a_rd_id),
-        .a_rd_meta      (a_rd_meta),
-        .a_rd_decerr    (a_rd_decerr),
-        .a_rd_rob_idx   (a_rd_rob_idx),
-        .rd_valid       (rd_valid),
-        .rd_rob_idx     (rd_rob_idx),
-        .rd_data        (rd_data),
-        .rd_uerr        (rd_uerr),
-        .rd_cerr        (rd_cerr),
-        .fwd_valid      (fwd_valid),
-        .fwd_rob_idx    (fwd_rob_idx),
-        .fwd_data       (fwd_data),
-        .fwd_uerr       (fwd_uerr),
-        .fwd_credit     (fwd_credit),
-        .rsp_valid      (rsp_valid),
-        .rsp_ready      (rsp_ready),
-        .rsp_data       (rsp_data),
-        .rsp_id         (rsp_id),
-        .rsp_meta       (rsp_meta),
-        .rsp_uerr       (rsp_uerr),
-        .rsp_decerr     (rsp_decerr),
-        .rsp_cerr       (rsp_cerr),
-        .rob_empty      (rob_empty)
-    );
-
-    // ------------------------------------------------------------------ init and training
-    fl_init #(
-        .NUM_RANKS      (NUM_RANKS),
-        .BANK_W         (BANK_W)
-    ) u_init (
-        .clk            (init_clk),
-        .rst            (rst),
-        .cfg_timing     (cfg_timing),
-        .cfg_init_seq   (cfg_init_seq),
-        .cfg_init_len   (cfg_init_len),
-        .cfg_init_start (cfg_init_start),
-        .cfg_train_en   (cfg_train_en),
-        .cfg_apply_seq  (cfg_apply_seq),
-        .cfg_apply_len  (cfg_apply_len),
-        .apply_done     (cfg_apply_done),
-        .apply_zqcl     (freq_list),
-        .freq_phy       (freq_phy_busy),
-        .apply_owed     (init_list_owed),
-        .rank_sr        (rank_sr),
-        .cfg_ctrlupd_interval(cfg_ctrlupd_interval),
-        .cfg_ctrlupd_max(cfg_ctrlupd_max),
-        .cfg_ctrlupd_timeout(cfg_ctrlupd_timeout),
-        .init_cmd_valid (init_cmd_valid),
-        .init_cmd_type  (init_cmd_type),
-        .init_cmd_bank  (init_cmd_bank),
-        .init_cmd_addr  (init_cmd_addr),
-        .init_cmd_ready (init_cmd_ready),
-        .init_done      (init_done),
-        .init_ready     (init_ready),
-        .init_mrs_busy  (init_mrs_busy),
-        .init_seq_err   (init_seq_err),
-        .init_phy_lost  (init_phy_lost),
-        .ctrlupd_err    (ctrlupd_err),
-        .init_reset_n   (init_reset_n),
-        .init_cke       (init_cke),
-        .train_req      (train_req),
-        .train_done     (train_done),
-        .sched_idle     (sched_idle),
-        .dp_idle        (dp_idle),
-        .upd_block      (upd_block),
-        .dfi_init_start (init_dfi_start),
-        .dfi_init_complete(dfi_init_complete),
-        .dfi_ctrlupd_req(dfi_ctrlupd_req),
-        .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
-        .dfi_phyupd_req (dfi_phyupd_req),
-        .dfi_phyupd_type(dfi_phyupd_type),
-        .dfi_phyupd_ack (dfi_phyupd_ack)
+    // ------------------------------------------------------------------ command and DFI side
+    fl_ddrc_cmd #(
+        .DQ_W                 (DQ_W),
+        .NUM_RANKS            (NUM_RANKS),
+        .BG_W                 (BG_W),
+        .BA_W                 (BA_W),
+        .ROW_W                (ROW_W),
+        .COL_W                (COL_W),
+        .RDQ_DEPTH            (RDQ_DEPTH),
+        .WB_LINES             (WB_LINES),
+        .ROB_DEPTH            (ROB_DEPTH),
+        .ECC_W                (ECC_W),
+        .BANK_W               (BANK_W),
+        .NBANK                (NBANK),
+        .ROB_W                (ROB_W),
+        .WB_W                 (WB_W),
+        .RDQ_W                (RDQ_W),
+        .TAG_W                (TAG_W)
+    ) u_cmd (
+        // clock, reset, power
+        .core_clk             (core_clk),
+        .rst                  (rst),
+        .test_en              (test_en),
+        .ctrl_sleep           (ctrl_sleep),
+        // configuration
+        .cfg_timing           (cfg_timing),
+        .cfg_sched_mode       (cfg_sched_mode),
+        .cfg_wr_hi_wm         (cfg_wr_hi_wm),
+        .cfg_wr_lo_wm         (cfg_wr_lo_wm),
+        .cfg_sched_age_limit  (cfg_sched_age_limit),
+        .cfg_ap_en            (cfg_ap_en),
+        .cfg_hist_period      (cfg_hist_period),
+        .cfg_hist_hi_ratio    (cfg_hist_hi_ratio),
+        .cfg_hist_lo_ratio    (cfg_hist_lo_ratio),
+        .cfg_ref_en           (cfg_ref_en),
+        .cfg_ref_postpone_max (cfg_ref_postpone_max),
+        .cfg_fgr_mode         (cfg_fgr_mode),
+        .cfg_zq_en            (cfg_zq_en),
+        .cfg_zq_interval      (cfg_zq_interval),
+        .cfg_odt_wr_map       (cfg_odt_wr_map),
+        .cfg_odt_rd_map       (cfg_odt_rd_map),
+        .cfg_ecc_en           (cfg_ecc_en),
+        .cfg_inj_arm          (cfg_inj_arm),
+        .cfg_inj_data_mask    (cfg_inj_data_mask),
+        .cfg_inj_ecc_mask     (cfg_inj_ecc_mask),
+        .cfg_init_seq         (cfg_init_seq),
+        .cfg_init_len         (cfg_init_len),
+        .cfg_init_start       (cfg_init_start),
+        .cfg_train_en         (cfg_train_en),
+        .cfg_apply_seq        (cfg_apply_seq),
+        .cfg_apply_len        (cfg_apply_len),
+        .cfg_apply_done       (cfg_apply_done),
+        .cfg_ctrlupd_interval (cfg_ctrlupd_interval),
+        .cfg_ctrlupd_max      (cfg_ctrlupd_max),
+        .cfg_ctrlupd_timeout  (cfg_ctrlupd_timeout),
+        // grants (arbiter)
+        .a_rd_valid           (a_rd_valid),
+        .a_wr_valid           (a_wr_valid),
+        // read queue export
+        .rq_valid             (rq_valid),
+        .rq_bank              (rq_bank),
+        .rq_row               (rq_row),
+        .rq_col               (rq_col),
+        .rq_tag               (rq_tag),
+        .rq_hit               (rq_hit),
+        .rq_urgent            (rq_urgent),
+        .rq_hiqos             (rq_hiqos),
+        .rq_older             (rq_older),
+        .rq_act_hit           (rq_act_hit),
+        .rq_alloc_hit         (rq_alloc_hit),
+        .rq_alloc_bank        (rq_alloc_bank),
+        // write queue export
+        .wq_valid             (wq_valid),
+        .wq_bank              (wq_bank),
+        .wq_row               (wq_row),
+        .wq_col               (wq_col),
+        .wq_hit               (wq_hit),
+        .wq_block             (wq_block),
+        .wq_fill              (wq_fill),
+        .wq_fill_rd           (wq_fill_rd),
+        .wq_hiqos             (wq_hiqos),
+        .wq_older             (wq_older),
+        .wq_act_hit           (wq_act_hit),
+        .wq_alloc_hit         (wq_alloc_hit),
+        .wq_alloc_bank        (wq_alloc_bank),
+        .wrq_count            (wrq_count),
+        .rank_pend            (rank_pend),
+        // command bus, issue
+        .cmd_col_valid        (cmd_col_valid),
+        .cmd_col_ap           (cmd_col_ap),
+        .cmd_col_bank         (cmd_col_bank),
+        .cmd_row_valid        (cmd_row_valid),
+        .cmd_row_type         (cmd_row_type),
+        .cmd_row_bank         (cmd_row_bank),
+        .cmd_row_addr         (cmd_row_addr),
+        .bank_open            (bank_open),
+        .bank_row             (bank_row),
+        .rd_issue_valid       (rd_issue_valid),
+        .rd_issue_idx         (rd_issue_idx),
+        .wr_issue_valid       (wr_issue_valid),
+        .wr_issue_idx         (wr_issue_idx),
+        .wr_issue_fill        (wr_issue_fill),
+        // write buffer and ROB
+        .drain_req_valid      (drain_req_valid),
+        .drain_req_line       (drain_req_line),
+        .drain_rsp_valid      (drain_rsp_valid),
+        .drain_rsp_data       (drain_rsp_data),
+        .drain_rsp_strb       (drain_rsp_strb),
+        .drain_rsp_poison     (drain_rsp_poison),
+        .fill_valid           (fill_valid),
+        .fill_line            (fill_line),
+        .fill_data            (fill_data),
+        .fill_uerr            (fill_uerr),
+        .rd_valid             (rd_valid),
+        .rd_rob_idx           (rd_rob_idx),
+        .rd_data              (rd_data),
+        .rd_uerr              (rd_uerr),
+        .rd_cerr              (rd_cerr),
+        // power manager
+        .pwr_req_valid        (pwr_req_valid),
+        .pwr_req_type         (pwr_req_type),
+        .pwr_req_rank         (pwr_req_rank),
+        .pwr_req_ready        (pwr_req_ready),
+        .rank_block           (rank_block),
+        .rank_sr              (rank_sr),
+        .rank_sre_pend        (rank_sre_pend),
+        .freq_list            (freq_list),
+        .freq_phy_busy        (freq_phy_busy),
+        .freq_ref_restart     (freq_ref_restart),
+        .maint_due            (maint_due),
+        .sre_block            (sre_block),
+        .init_list_owed       (init_list_owed),
+        // training (scrubber)
+        .train_req            (train_req),
+        .train_done           (train_done),
+        // status and events
+        .sched_idle           (sched_idle),
+        .dp_idle              (dp_idle),
+        .init_done            (init_done),
+        .init_ready           (init_ready),
+        .init_mrs_busy        (init_mrs_busy),
+        .init_seq_err         (init_seq_err),
+        .init_phy_lost        (init_phy_lost),
+        .ctrlupd_err          (ctrlupd_err),
+        .sched_table          (sched_table),
+        .ref_pending          (ref_pending),
+        .inj_done             (inj_done),
+        .ecc_ev_cerr          (ecc_ev_cerr),
+        .ecc_ev_uerr          (ecc_ev_uerr),
+        .ecc_ev_bank          (ecc_ev_bank),
+        .ecc_ev_row           (ecc_ev_row),
+        .ecc_ev_col           (ecc_ev_col),
+        .ecc_ev_syndrome      (ecc_ev_syndrome),
+        .ev_row_hit           (ev_row_hit),
+        .ev_row_miss          (ev_row_miss),
+        .ev_rd_data           (ev_rd_data),
+        .ev_wr_data           (ev_wr_data),
+        .ev_refresh           (ev_refresh),
+        // DFI
+        .dfi_address          ({dfi_address_p3, dfi_address_p2, dfi_address_p1, dfi_address_p0}),
+        .dfi_bank             ({dfi_bank_p3, dfi_bank_p2, dfi_bank_p1, dfi_bank_p0}),
+        .dfi_bg               ({dfi_bg_p3, dfi_bg_p2, dfi_bg_p1, dfi_bg_p0}),
+        .dfi_act_n            ({dfi_act_n_p3, dfi_act_n_p2, dfi_act_n_p1, dfi_act_n_p0}),
+        .dfi_cs_n             ({dfi_cs_n_p3, dfi_cs_n_p2, dfi_cs_n_p1, dfi_cs_n_p0}),
+        .dfi_cke              ({dfi_cke_p3, dfi_cke_p2, dfi_cke_p1, dfi_cke_p0}),
+        .dfi_odt              ({dfi_odt_p3, dfi_odt_p2, dfi_odt_p1, dfi_odt_p0}),
+        .dfi_reset_n          ({dfi_reset_n_p3, dfi_reset_n_p2, dfi_reset_n_p1, dfi_reset_n_p0}),
+        .dfi_wrdata_en        ({dfi_wrdata_en_p3, dfi_wrdata_en_p2, dfi_wrdata_en_p1,
+                                dfi_wrdata_en_p0}),
+        .dfi_wrdata           ({dfi_wrdata_p3, dfi_wrdata_p2, dfi_wrdata_p1, dfi_wrdata_p0}),
+        .dfi_wrdata_mask      ({dfi_wrdata_mask_p3, dfi_wrdata_mask_p2, dfi_wrdata_mask_p1,
+                                dfi_wrdata_mask_p0}),
+        .dfi_rddata_en        ({dfi_rddata_en_p3, dfi_rddata_en_p2, dfi_rddata_en_p1,
+                                dfi_rddata_en_p0}),
+        .dfi_rddata           ({dfi_rddata_p3, dfi_rddata_p2, dfi_rddata_p1, dfi_rddata_p0}),
+        .dfi_rddata_valid     ({dfi_rddata_valid_p3, dfi_rddata_valid_p2, dfi_rddata_valid_p1,
+                                dfi_rddata_valid_p0}),
+        .init_dfi_start       (init_dfi_start),
+        .dfi_init_complete    (dfi_init_complete),
+        .dfi_ctrlupd_req      (dfi_ctrlupd_req),
+        .dfi_ctrlupd_ack      (dfi_ctrlupd_ack),
+        .dfi_phyupd_req       (dfi_phyupd_req),
+        .dfi_phyupd_type      (dfi_phyupd_type),
+        .dfi_phyupd_ack       (dfi_phyupd_ack)
     );
 
     // ------------------------------------------------------------------ power manager
@@ -1652,7 +1077,7 @@ module fl_ddrc #(
         .port_clk_en    (port_clk_en),
         .unit_clk_en    (unit_clk_en),
         .ctrl_sleep     (ctrl_sleep),
-        .rank_pend      (rdq_rank_pend | wrq_rank_pend),
+        .rank_pend      (rank_pend),
         .maint_due      (maint_due),
         .sre_block      (sre_block),
         .rdq_empty      (rdq_empty),
