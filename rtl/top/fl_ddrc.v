@@ -402,8 +402,7 @@ module fl_ddrc #(
     wire                          a_wr_hiqos;
     wire                          rdq_credit;
     wire                          wb_credit;
-    wire                          fwd_req_valid;
-    wire                          fwd_req_ready;
+    wire                          rdq_rel_fwd;
     wire                          fwd_valid;
     wire [ROB_W-1:0]              fwd_rob_idx;
     wire [LINE_W-1:0]             fwd_data;
@@ -717,8 +716,7 @@ module fl_ddrc #(
         .wb_credit           (wb_credit),
         .wb_idle             (wb_idle),
         // forwarded lines
-        .fwd_req_valid       (fwd_req_valid),
-        .fwd_req_ready       (fwd_req_ready),
+        .rdq_rel_fwd         (rdq_rel_fwd),
         .fwd_valid           (fwd_valid),
         .fwd_rob_idx         (fwd_rob_idx),
         .fwd_data            (fwd_data),
@@ -790,8 +788,7 @@ module fl_ddrc #(
         .rdq_credit         (rdq_credit),
         .wb_credit          (wb_credit),
         // forwarded lines (ROB)
-        .fwd_req_valid      (fwd_req_valid),
-        .fwd_req_ready      (fwd_req_ready),
+        .rdq_rel_fwd        (rdq_rel_fwd),
         .fwd_valid          (fwd_valid),
         .fwd_rob_idx        (fwd_rob_idx),
         .fwd_data           (fwd_data),
