@@ -69,8 +69,8 @@ Where the units sit follows the wiring between them:
 - The request side is two subsystems, not one: the scrubber, regulators, admission, arbiter,
   mappers, buffer, queues and ROB in one module took 782 lines of ports and connections, past
   the coding standard's limit of about 600; cut between the arbiter's grant registers and the
-  mappers, the two halves are 400 (``fl_ddrc_req``) and 463 (``fl_ddrc_queue``) lines, and
-  only the grant registers (``a_rd_*``, ``a_wr_*``), the credits, the forward path and the
+  mappers, the two halves are 399 (``fl_ddrc_req``) and 481 (``fl_ddrc_queue``) lines
+  (``fl_ddrc_port`` 272, ``fl_ddrc_cmd`` 639), and only the grant registers (``a_rd_*``, ``a_wr_*``), the credits, the forward path and the
   buffer's idle flag cross the cut.
 - The ROB sits with the arbiter and the requesters: the allocation (``rob_alloc*``), the grant
   fields it stores (``a_rd_req``, ``a_rd_id``, ``a_rd_meta``) and the responses to the ports
@@ -100,18 +100,231 @@ configurations. A formal equivalence check (eqy) of the old and new flattened to
 completed: the two ``synth -flatten -nofsm`` runs it needs had not finished after 25 minutes at
 the machine's load and were stopped.
 
+Subsystem boundaries
+~~~~~~~~~~~~~~~~~~~~
+
+Every signal that crosses the boundary of a subsystem, with the logic between it and the
+nearest flop on its driving side, from ``python3 syn/unit_budgets.py doorbell_cam OUT
+--boundaries FILE`` (the flattened doorbell-cam top level mapped to generic two-input gates;
+levels of the worst bit, inverters and buffers not counted; "flop" is zero levels). "port" is
+every ``fl_ddrc_port``, "regs" ``fl_regs``, "power" ``fl_power``, "top" the glue of
+``fl_ddrc`` itself. A subsystem can be timed alone against this list: a registered input needs
+only the wire, a combinational one the driver's levels too (``syn/budgets/``).
+
+Registered:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 12 14 28
+
+   * - Signals
+     - From
+     - To
+     - Driver
+   * - ``rd_req_valid``, ``rd_req_laddr``, ``rd_req_id``, ``rd_req_qos``, ``rd_req_urgent``,
+       ``rd_req_meta``, ``rd_req_decerr``, ``wr_req_valid``, ``wr_req_laddr``,
+       ``wr_req_qos``, ``wr_req_data``, ``wr_req_strb``, ``rsp_ready``
+     - port
+     - req
+     - flop (fl_axi_port)
+   * - ``port_wake``, ``s_qreq_n_sync``
+     - port
+     - power
+     - flop (synchronizer)
+   * - ``rsp_valid``, ``rsp_id``, ``rsp_meta``, ``rsp_uerr``, ``rsp_decerr``
+     - req
+     - port
+     - flop (fl_rob)
+   * - ``a_rd_valid``, ``a_wr_valid``; ``a_rd_laddr``, ``a_rd_decerr``, ``a_rd_urgent``,
+       ``a_rd_hiqos``, ``a_rd_rob_idx``, ``a_wr_laddr``, ``a_wr_data``, ``a_wr_strb``,
+       ``a_wr_rmw``, ``a_wr_hiqos``
+     - req
+     - queue (valids also cmd)
+     - flop (grant registers, fl_arb)
+   * - ``rob_empty``, ``train_done``, ``train_pass``, ``bw_ev_rd_grant``, ``bw_ev_wr_grant``,
+       ``bw_ev_rd_held``, ``bw_ev_wr_held``
+     - req
+     - power, regs, cmd
+     - flop
+   * - ``fwd_valid``, ``fwd_rob_idx``, ``fwd_data``, ``fwd_uerr``, ``wb_credit``,
+       ``rdq_rel_fwd``
+     - queue
+     - req
+     - flop (``rdq_rel_fwd``: the boundary register in ``fl_ddrc_queue``)
+   * - ``rq_bank``, ``rq_row``, ``rq_col``, ``rq_tag``, ``rq_older``, ``rq_alloc_bank``,
+       ``wq_bank``, ``wq_row``, ``wq_col``, ``wq_older``,
+       ``wq_alloc_bank``, ``wrq_count``, ``drain_rsp_valid``, ``drain_rsp_data``,
+       ``drain_rsp_strb``, ``drain_rsp_poison``
+     - queue
+     - cmd
+     - flop
+   * - ``wrq_empty``, ``wb_poison_ev``
+     - queue
+     - power, top, regs
+     - flop
+   * - ``cmd_col_valid``, ``cmd_col_ap``, ``cmd_col_bank``, ``cmd_row_valid``,
+       ``cmd_row_type``, ``cmd_row_bank``, ``cmd_row_addr``, ``bank_open``, ``bank_row``,
+       ``rd_issue_valid``, ``rd_issue_idx``, ``wr_issue_valid``, ``wr_issue_idx``,
+       ``wr_issue_fill``, ``drain_req_line``, ``fill_valid``, ``fill_line``, ``fill_data``,
+       ``fill_uerr``
+     - cmd
+     - queue (``rd_issue_valid`` also req)
+     - flop (command bus of fl_sched, fl_bank, fl_dfi)
+   * - ``rd_valid``, ``rd_rob_idx``, ``rd_data``, ``rd_uerr``, ``rd_cerr``
+     - cmd
+     - req
+     - flop (fl_dfi)
+   * - ``init_done``, ``init_ready``, ``init_mrs_busy``, ``init_list_owed``, ``init_seq_err``,
+       ``init_phy_lost``, ``ctrlupd_err``, ``init_dfi_start``, ``maint_due``, ``sre_block``,
+       ``pwr_req_ready``, ``sched_table``, ``ref_pending``, ``inj_done``, ``ecc_ev_*``,
+       ``ev_row_hit``, ``ev_row_miss``, ``ev_rd_data``, ``ev_wr_data``, ``ev_refresh``
+     - cmd
+     - power, regs, top
+     - flop (``ref_pending``: the boundary register in ``fl_ddrc_cmd``)
+   * - every ``dfi_*`` output
+     - cmd
+     - pins
+     - flop
+   * - ``ctrl_sleep``, ``freq_list``, ``freq_ref_restart``, ``port_clk_en``, ``port_stop``
+     - power
+     - cmd, port, regs
+     - flop
+   * - every ``cfg_*`` not listed below, ``rst``
+     - regs, top
+     - all
+     - flop (register file, core reset synchronizer)
+
+Combinational, kept (the exceptions of the budget):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 10 8 50
+
+   * - Signals
+     - From
+     - To
+     - Levels
+     - Reason
+   * - ``rd_req_ready``, ``wr_req_ready``
+     - req
+     - port
+     - 37, 29
+     - The arbiter's grant in the cycle of the request. Registering it needs a skid buffer
+       in the port, a cycle more on the idle row-hit read (19 of 21 cycles, test_latency).
+   * - ``rsp_data``
+     - req
+     - port
+     - 1
+     - The ROB's line select; a flop adds a cycle to every read's return.
+   * - ``rsp_line_done``
+     - port
+     - req
+     - 13
+     - The port's core side runs on its own gated clock; a flop there would hold the pulse
+       while that clock stops and the admission, on ``unit_clk``, would count it every cycle.
+   * - ``fwd_credit``, ``rdq_credit``
+     - req, queue
+     - queue, req
+     - 44, 3
+     - Credits: one cycle late, they would let the buffer forward into a full ROB forward
+       FIFO, or the arbiter grant into a full read queue; the margins are inside fl_rob and
+       fl_rdq.
+   * - ``rq_valid``, ``rq_hit``, ``rq_urgent``, ``rq_hiqos``, ``rq_act_hit``,
+       ``rq_alloc_hit``, ``wq_valid``, ``wq_hit``, ``wq_block``, ``wq_fill``, ``wq_fill_rd``,
+       ``wq_hiqos``, ``wq_act_hit``, ``wq_alloc_hit``
+     - queue
+     - cmd
+     - 1 to 14
+     - Entry state the scheduler's first stage reads in the cycle it changes: a flop adds a
+       cycle from queue entry to pick (the idle row-hit read) and shows an entry that
+       issued one cycle earlier as still waiting.
+   * - ``dp_idle``, ``sched_idle``, ``port_idle``, ``rdq_empty``, ``wb_idle``,
+       ``scrub_busy``, ``rank_pend``
+     - cmd, port, queue, req
+     - power, top, req, cmd
+     - 2 to 18
+     - Idle and pending flags that the power manager, the address-map apply and the
+       scrubber combine in one cycle: a flop on one of them opens a cycle in which a piece
+       moving between two units is seen in neither, and a quiesce, power-down or map apply
+       could be taken with work outstanding.
+   * - ``train_req``
+     - cmd
+     - req
+     - 1
+     - Request and not done (fl_init): it falls in the cycle the scrubber reports done; a
+       flop keeps it high one cycle into the scrubber's idle state, where it starts a pass.
+   * - ``drain_req_valid``
+     - cmd
+     - queue
+     - 1
+     - The drain read goes out exactly two cycles before the write data path needs the line
+       at the programmed write latency; a flop makes the data one cycle late.
+   * - ``port_accept_en``
+     - top
+     - port
+     - 1
+     - One AND of two flops (``CTRL.ctrl_en``, fl_init's ready).
+   * - ``cfg_apply_len``, ``cfg_apply_seq``, ``cfg_ctrlupd_timeout``,
+       ``cfg_ref_postpone_max``, ``cfg_rob_cap``, ``cfg_urgent_rob_rsv``,
+       ``cfg_urgent_rdq_rsv``
+     - regs
+     - cmd, req
+     - 4 to 9
+     - Decoded inside fl_regs from its registers (quasi-static); a flop belongs in the
+       register file.
+   * - ``pwr_req_valid``, ``pwr_req_type``, ``rank_block``, ``rank_sr``, ``rank_sre_pend``,
+       ``freq_phy_busy``
+     - power
+     - cmd, regs
+     - 2 to 7
+     - Formed inside fl_power from its state (``pwr_req_valid`` also from the pin
+       ``dfi_lp_ack``); a flop belongs in the power manager.
+   * - ``s_axi_bvalid``, ``s_axi_rvalid``
+     - port
+     - pins
+     - 1
+     - Masked by the ARESETn pin itself (AMBA AXI4, A3.1.2), as required.
+   * - ``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``, ``s_axi_bid``,
+       ``s_axi_bresp``, ``s_axi_rid``, ``s_axi_rdata``, ``s_axi_rresp``, ``s_axi_rlast``
+     - port
+     - pins
+     - 3 to 6
+     - Asynchronous FIFO flags and read data (fl_fifo_async); chip outputs, timed by the
+       output delays of ``syn/fl_ddrc.sdc``.
+
+Two boundary outputs were combinational in the first split and are registered now; neither
+is on the path of the idle row-hit read:
+
+- ``rdq_rel_fwd`` (``fl_ddrc_queue`` to the read admission in ``fl_ddrc_req``) replaces the
+  forward handshake ``fwd_req_valid`` and ``fwd_req_ready`` (45 levels, the write buffer's
+  bank-conflict check behind the ROB's credit; with the admission's input register, 3040 ps
+  through the boundary in the estimate of ``make -C syn budgets``, past the 2500 ps cycle; the
+  path is gone from that estimate now). The admission counts the freed read-queue entry one cycle later,
+  which only makes the urgent reserve stricter for that cycle; the read admission checker
+  (``fl_rob_cap_chk``) still counts the release at the handshake itself.
+- ``ref_pending`` (``fl_ddrc_cmd`` to the register file, 6 levels), a status field read over
+  APB: one refresh clock later than the refresh engine's count.
+
+After both: ``dv/run.py -c doorbell_cam`` with test_smoke, test_latency (19 cycles, limit 21),
+test_random, test_power, test_port_reset, test_reset_traffic, test_race_drain, test_qchannel,
+test_wbuf_perf (forward latency 11, bound 12), test_refresh, test_race_refresh, test_regs,
+test_mut_rdq_full, test_rready_hold and test_fill_wait passed (15 of 15).
+
+Constant in doorbell-cam: ``wr_req_rmw`` (the port never asks for read-modify-write, the
+buffer decides it) and ``pwr_req_rank`` (one rank).
+
 Clock domains and resets
 ------------------------
 
-========== ========= ====================================================================
-Domain      Frequency Contents
-========== ========= ====================================================================
-port p      500 MHz   AXI4 slave side of the five asynchronous FIFOs of port p
-core        400 MHz   everything else; the DFI is synchronous to it (DFI clock = core clock)
-APB         100 MHz   APB4 slave side of the register-access crossing
-DRAM        1600 MHz  inside the PHY only; the controller counts DRAM clocks (nCK) as
-                      four per core cycle, one per DFI phase p0..p3
-========== ========= ====================================================================
+=========== ========== ======================================================================
+Domain      Frequency  Contents
+=========== ========== ======================================================================
+port p      500 MHz    AXI4 slave side of the five asynchronous FIFOs of port p
+core        400 MHz    everything else; the DFI is synchronous to it (DFI clock = core clock)
+APB         100 MHz    APB4 slave side of the register-access crossing
+DRAM        1600 MHz   inside the PHY only; the controller counts DRAM clocks (nCK) as
+                       four per core cycle, one per DFI phase p0..p3
+=========== ========== ======================================================================
 
 Every reset input is active low and may be asynchronous to its clock: ``s_axi_aresetn[p]``,
 ``core_rst_n``, ``apb_presetn``. Each passes through one ``fl_rst_sync`` in its own domain and is

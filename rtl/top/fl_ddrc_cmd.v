@@ -157,7 +157,7 @@ module fl_ddrc_cmd #(
     output wire                          init_phy_lost,
     output wire                          ctrlupd_err,
     output wire [`FL_TABLE_W-1:0]        sched_table,
-    output wire [NUM_RANKS*4-1:0]        ref_pending,
+    output wire [NUM_RANKS*4-1:0]        ref_pending,     // registered
     output wire                          inj_done,
     output wire                          ecc_ev_cerr,
     output wire                          ecc_ev_uerr,
@@ -251,6 +251,10 @@ module fl_ddrc_cmd #(
     wire                          init_reset_n;
     wire [NUM_RANKS-1:0]          init_cke;
     wire                          upd_block;
+    // Postponed refreshes per rank, a status field only (register file): registered at the
+    // boundary, one refresh clock later than the refresh engine's count.
+    wire [NUM_RANKS*4-1:0]        ref_pending_c;
+    reg  [NUM_RANKS*4-1:0]        ref_pending_reg;
 
     // ------------------------------------------------------------------ clock gates
     wire                          sched_clk;
@@ -487,9 +491,19 @@ module fl_ddrc_cmd #(
         .zq_req         (zq_req),
         .maint_due      (maint_due),
         .sre_block      (sre_block),
-        .ref_pending    (ref_pending),
+        .ref_pending    (ref_pending_c),
         .ev_refresh     (ev_refresh)
     );
+
+    always @(posedge refresh_clk) begin
+        if (rst) begin
+            ref_pending_reg <= {NUM_RANKS * 4{1'b0}};
+        end else begin
+            ref_pending_reg <= ref_pending_c;
+        end
+    end
+
+    assign ref_pending = ref_pending_reg;
 
     // ------------------------------------------------------------------ DFI datapath
     fl_dfi #(
