@@ -69,9 +69,10 @@ Where the units sit follows the wiring between them:
 - The request side is two subsystems, not one: the scrubber, regulators, admission, arbiter,
   mappers, buffer, queues and ROB in one module took 782 lines of ports and connections, past
   the coding standard's limit of about 600; cut between the arbiter's grant registers and the
-  mappers, the two halves are 399 (``fl_ddrc_req``) and 481 (``fl_ddrc_queue``) lines
-  (``fl_ddrc_port`` 272, ``fl_ddrc_cmd`` 639), and only the grant registers (``a_rd_*``, ``a_wr_*``), the credits, the forward path and the
-  buffer's idle flag cross the cut.
+  mappers, the two halves are 399 (``fl_ddrc_req``) and 481 (``fl_ddrc_queue``) lines, and
+  only the grant registers (``a_rd_*``, ``a_wr_*``), the credits, the forward path and the
+  buffer's idle flag cross the cut. ``fl_ddrc_port`` is 272 lines, ``fl_ddrc_cmd`` 639 (its
+  five clock gates and the DFI buses of four phases).
 - The ROB sits with the arbiter and the requesters: the allocation (``rob_alloc*``), the grant
   fields it stores (``a_rd_req``, ``a_rd_id``, ``a_rd_meta``) and the responses to the ports
   and the scrubber stay inside ``fl_ddrc_req``; only the DFI read return (``rd_*``, one line
@@ -91,9 +92,12 @@ wire, and the connections of the instances; its only logic is the OR that forms
 
 The split moved instances and wires only. It was checked as follows (doorbell-cam unless
 stated): the full suite (``dv/run.py -c doorbell_cam --no-model-tests``) passed, 71 tests and
-the one known failure; the I/O budgets of every unit from the flattened top level
-(``make -C syn budgets``, ``syn/unit_budgets.py``) came out identical to those of the flat top,
-value for value, only the instance paths changed; slang elaborates the same number of
+the one known failure; camera-soc test_smoke, test_latency (19 cycles, limit 21),
+test_random, test_power, test_port_reset, test_reset_traffic, test_race_drain, test_qchannel
+and test_wbuf_perf passed and test_perf_urgent failed as its known failure (171.2 cycles); the
+I/O budgets of every unit from the flattened top level (``syn/unit_budgets.py doorbell_cam``,
+the script of ``make -C syn budgets``) came out identical to those of the flat top, value for
+value, only the instance paths changed; slang elaborates the same number of
 instances of every module, checkers included (108 bound checker instances in doorbell-cam, 190
 in camera-soc), before and after; ``make lint`` and ``make elab`` pass for both
 configurations. A formal equivalence check (eqy) of the old and new flattened top was not
@@ -299,16 +303,20 @@ is on the path of the idle row-hit read:
   forward handshake ``fwd_req_valid`` and ``fwd_req_ready`` (45 levels, the write buffer's
   bank-conflict check behind the ROB's credit; with the admission's input register, 3040 ps
   through the boundary in the estimate of ``make -C syn budgets``, past the 2500 ps cycle; the
-  path is gone from that estimate now). The admission counts the freed read-queue entry one cycle later,
-  which only makes the urgent reserve stricter for that cycle; the read admission checker
-  (``fl_rob_cap_chk``) still counts the release at the handshake itself.
+  path is gone from that estimate now). The admission counts the freed read-queue entry one
+  cycle later, which only makes the urgent reserve stricter for that cycle; the read admission
+  checker (``fl_rob_cap_chk``) still counts the release at the handshake itself.
 - ``ref_pending`` (``fl_ddrc_cmd`` to the register file, 6 levels), a status field read over
   APB: one refresh clock later than the refresh engine's count.
 
 After both: ``dv/run.py -c doorbell_cam`` with test_smoke, test_latency (19 cycles, limit 21),
 test_random, test_power, test_port_reset, test_reset_traffic, test_race_drain, test_qchannel,
 test_wbuf_perf (forward latency 11, bound 12), test_refresh, test_race_refresh, test_regs,
-test_mut_rdq_full, test_rready_hold and test_fill_wait passed (15 of 15).
+test_mut_rdq_full, test_rready_hold and test_fill_wait passed (15 of 15); then the full
+doorbell-cam suite passed (71 tests, the one known failure as before), and at camera-soc
+test_smoke, test_latency (19 cycles), test_random, test_wbuf_perf and test_refresh passed and
+test_perf_urgent failed as its known failure with the figures of the split before the two
+registers (171.2 cycles with the sideband, 143.2 with the port's urgent flag).
 
 Constant in doorbell-cam: ``wr_req_rmw`` (the port never asks for read-modify-write, the
 buffer decides it) and ``pwr_req_rank`` (one rank).
