@@ -170,25 +170,73 @@ worst five paths per corner and check follow the table.
 RAM macros and area
 -------------------
 
-``rtl/tech/asap7/fl_ram_sp.v`` and ``fl_ram_1r1w.v`` keep arrays of up to 4,096 bits in flops
-and tile larger ones from fakeram7 macros. At doorbell-cam no array passes 4,096 bits, and by
-area flops are also the better choice for the arrays near it (DFFHQx4 is 0.3645 um2, the
-footprints are the platform LEFs with the 2 um halo):
+``rtl/tech/asap7/fl_ram_sp.v`` and ``fl_ram_1r1w.v`` choose, at elaboration and per instance,
+flops or a macro tiling, whichever has the smaller area; an array of more than 4,096 bits always
+takes macros (the flow keeps no larger array in flops, ``SYNTH_MEMORY_MAX_BITS``). The two
+areas, in the wrappers' constants:
 
-========================== ============ ================= ===================================
-Array (doorbell-cam)       Bits         Flops             Cheapest macro tiling
-========================== ============ ================= ===================================
-ROB line RAM 16 x 256      4,096        1,493 um2 + read  fakeram7_64x256: 1,892 um2 (48 of its
-                                        multiplexer       64 words unused); 4 fakeregfile_64x64
-                                                          (64 bits each): 1,582 um2
-write buffer 8 x 256       2,048        747 um2 + read    same macros: 1,892 or 1,582 um2
-                                        multiplexer
-========================== ============ ================= ===================================
+- Flops: bits x (0.365 + 0.340) um2. 0.3645 um2 is DFFHQx4_ASAP7_75t_R in the ASAP7 RVT SS
+  Liberty (the stock flow maps every flop to it); 0.340 um2 per bit is the write-enable and
+  read multiplexer logic, the upper end of what Yosys with ABC mapping to the same SS libraries
+  (the flow's dont-use list) gave for the generic flop arrays: fl_ram_sp 8 x 256 0.294 um2,
+  fl_ram_1r1w 8 x 256 0.344 um2, fl_ram_1r1w 16 x 256 0.332 um2 of logic per bit (total
+  1,442.7, 1,544.2 and 2,944.6 um2 with the flops; one-off runs of ``synth -flatten``,
+  ``dfflibmap``, ``abc`` and ``stat -liberty``, not part of a make target).
+- Macros: the tiling the wrapper already picks (``best_macro``): for each macro size
+  ``ceil(DEPTH / depth) x ceil(WIDTH / width)`` macros, each its LEF footprint with the 2 um
+  halo on every side (``MACRO_PLACE_HALO``) plus 200 um2 for power straps and pin access.
+  ``fl_ram_sp`` tiles from the fakeram7 one-port macros, ``fl_ram_1r1w`` from the fakeregfile
+  1R1W macros.
 
-With the read multiplexer (about one two-input multiplexer per bit and word) the 16 x 256 array
-is about even with four register files; the 8 x 256 arrays are half the macro area in flops.
-The wrappers were therefore not changed; the figures above were worked out from the LEF sizes
-and the Liberty area and were not synthesized.
+Both sides leave out the read register: the flop array has one (``rdata_reg``) and the tiling
+has its hold register. Both areas enter the die the same way (the flow sizes the core from the
+total area and ``CORE_UTILIZATION``), so they are compared directly; the halo counts against
+the macros. Breakeven at 256 bits of width: about 2,970 bits (11.6 lines) for ``fl_ram_sp``
+against one fakeram7_64x256, about 3,380 bits (13.2 lines) for ``fl_ram_1r1w`` against four
+fakeregfile_64x64.
+
+The arrays of the two configurations (``fl_ram_sp`` and ``fl_ram_1r1w`` instances; the FIFOs
+are flop arrays of ``fl_fifo_sync``, not RAM wrappers):
+
+============================== ============ ========== =========================== =========
+Array                          Depth x      Flops      Cheapest macro tiling       Choice
+                               width        (um2)      (um2)
+============================== ============ ========== =========================== =========
+doorbell-cam ROB line RAM      16 x 256     2,887.7    4 x fakeregfile_64x64,      macros
+(``fl_rob`` ``u_ram``, 1R1W)                           2,382.0
+doorbell-cam write buffer      8 x 256      1,443.9    1 x fakeram7_64x256,        flops
+banks 0 and 1, landing RAM                             2,092.3
+(``fl_wbuf_data``, one-port)
+camera-soc ROB line RAM        64 x 512     (above     8 x fakeregfile_64x64,      macros
+                                            4,096 b)   4,764.0
+camera-soc write buffer banks  32 x 512     (above     2 x fakeram7_64x256,        macros
+0 and 1, landing RAM                        4,096 b)   4,184.6 each
+============================== ============ ========== =========================== =========
+
+The choice was read back from Yosys (``read_slang --keep-hierarchy`` of ``rtl/tech/asap7/asap7.f``
+and ``rtl/fl_ddrc_core.f`` with the macro Liberty views as black boxes, ``hierarchy -check``,
+``select -list t:fake*``): doorbell-cam has the four fakeregfile_64x64 of the ROB and no other
+macro; camera-soc has eight fakeregfile_64x64 (ROB) and six fakeram7_64x256 (two per write
+buffer RAM), as before. The doorbell-cam ROB had its line RAM in flops before (4,096 bits, one
+under the old threshold of 4,097). Flop bits at doorbell-cam from Yosys (the ASAP7 list as
+above, ``synth -top fl_ddrc -run :fine``, ``memory_map``, ``opt -fast``, ``stat -width``,
+hierarchy kept; the bits of every ``$*dff*`` cell summed per unit instance): ROB 7,603 before,
+3,508 after (the 4,096 bits of the line RAM leave, the tiling adds its read-pending flag);
+whole design 42,059 before, 37,964 after. These are RTL-level counts, not the stock flow's
+(which removes some flops in later optimization). The tiling and the area constants are in
+``rtl/tech/asap7/fl_ram_tiling.vh``, included by both wrappers (``rtl/tech/asap7/asap7.f`` names
+its folder as an include directory). Layout of a unit with macros (``make pnr`` of the ROB at
+doorbell-cam) has not been run.
+
+Simulation: ``dv/run.py`` builds the generic RAMs of ``rtl/common`` (``rtl/fl_ddrc.f``), which
+this choice does not touch. The macro path of the wrappers has behavioural models of the macros
+(``rtl/tech/asap7/sim``); it was simulated at doorbell-cam by replacing the generic RAMs with the
+wrappers (``dv/run.py -c doorbell_cam --replace`` copies of ``fl_ram_sp.v`` and
+``fl_ram_1r1w.v`` with ``fl_ram_tiling.vh`` pasted in, as the runner has no include option for
+that folder, ``--extra`` the two macro helpers and every model of ``rtl/tech/asap7/sim``):
+test_smoke, test_random, test_rready_hold, test_fill_wait, test_ecc, test_wbuf_perf,
+test_race_drain, test_race_rmw and test_strobes passed, with the RAM checkers bound to the
+wrappers. That run is not part of ``make test``.
 
 Runs and results
 ----------------

@@ -209,16 +209,20 @@ after a read and holds until the next read; a write never changes ``rdata``. No 
 reset. An address >= ``DEPTH`` is a usage error (checker). ``rdata`` is undefined until the
 first read.
 
-ASAP7 version: arrays of more than 4096 bits (the flow does not map larger arrays to flops) are
-tiled from ``fakeram7`` macros, smaller ones use flops. The macro is chosen at elaboration for
-the smallest footprint: macro area with the 2 um placement halo, plus a fixed 200 um2 per macro
-for power straps and pin access, times the number of macros (``ceil(DEPTH/depth)`` banks by
-``ceil(WIDTH/width)`` slices). Only the addressed bank is enabled. The macro output is not
-relied on to hold: a hold register captures it in the cycle after a read, and ``rdata`` selects
-the macro output only in that cycle. Sizes with both LEF and Liberty views in the platform, all
-usable: 64x21, 64x25, 64x28, 64x256, 128x64, 256x32, 256x34, 256x256, 2048x39. Examples of the
-choice: 200x40 -> 2 x 128x64; 32x512 -> 2 x 64x256; 64x72 -> 3 x 64x25; 2048x64 -> 2 x
-2048x39; 512x128 -> 8 x 128x64.
+ASAP7 version: flops or a tiling of ``fakeram7`` macros, whichever has the smaller area,
+chosen at elaboration; arrays of more than 4096 bits always take macros (the flow does not map
+larger arrays to flops). The macro is chosen for the smallest footprint: macro area with the
+2 um placement halo, plus a fixed 200 um2 per macro for power straps and pin access, times the
+number of macros (``ceil(DEPTH/depth)`` banks by ``ceil(WIDTH/width)`` slices). The flop array
+counts 0.705 um2 per bit (DFFHQx4 0.3645 um2 and 0.34 um2 of write-enable and read multiplexer
+logic); ``doc/signoff.rst``, "RAM macros and area", gives the sources of the constants and the
+choice for every array of both configurations. Only the addressed bank is enabled. The macro
+output is not relied on to hold: a hold register captures it in the cycle after a read, and
+``rdata`` selects the macro output only in that cycle. Sizes with both LEF and Liberty views
+in the platform, all usable: 64x21, 64x25, 64x28, 64x256, 128x64, 256x32, 256x34, 256x256,
+2048x39. Examples of the choice: 200x40 -> 2 x 128x64; 32x512 -> 2 x 64x256; 64x72 -> 3 x
+64x25; 2048x64 -> 2 x 2048x39; 512x128 -> 8 x 128x64; 16x256 -> 1 x 64x256 (2,092 against
+2,888 um2 in flops); 8x256 -> flops (1,444 against 2,092 um2).
 
 fl_ram_1r1w
 ~~~~~~~~~~~
@@ -228,10 +232,11 @@ Parameters ``DEPTH``, ``WIDTH``. Ports ``clk``, ``wen``, ``waddr``, ``wdata``, `
 
 One write and one read per cycle, one-cycle read latency, ``rdata`` holds until the next read.
 A read of the address written in the same cycle is a usage error (checker; the data returned is
-undefined in the macro version). ASAP7 version: arrays of more than 4096 bits are tiled from
-``fakeregfile`` macros (32x46, 64x64, 128x64; pins ``rclk``, ``ren_in``, ``raddr_in``,
-``rdata_out``, ``wclk``, ``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``), chosen like
-``fl_ram_sp``; both macro clocks are ``clk``, the write mask is tied to ones (assumed active
+undefined in the macro version). ASAP7 version: flops or a tiling of ``fakeregfile`` macros
+(32x46, 64x64, 128x64; pins ``rclk``, ``ren_in``, ``raddr_in``, ``rdata_out``, ``wclk``,
+``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``), by area, chosen like ``fl_ram_sp``
+(arrays of more than 4096 bits always macros; doorbell-cam's 16 x 256 ROB RAM takes four
+64x64); both macro clocks are ``clk``, the write mask is tied to ones (assumed active
 high: the Liberty view does not state the polarity). Examples: 32x512 -> 8 x 64x64; 200x40 ->
 2 x 128x64; 2048x64 -> 16 x 128x64.
 

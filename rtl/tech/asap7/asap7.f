@@ -8,6 +8,8 @@
 // Macros that fl_ram_1r1w may instantiate:
 //   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 // For RTL simulation add rtl/tech/asap7/asap7_sim.f (behavioural macro models).
+// fl_ram_tiling.vh (the wrappers' tiling and area choice) is included from here.
++incdir+rtl/tech/asap7
 rtl/common/fl_sync_bit.v
 rtl/common/fl_sync_pulse.v
 rtl/common/fl_rst_sync.v

@@ -1,11 +1,12 @@
 // fl_ram_1r1w: one-write one-read synchronous RAM, ASAP7 version (same ports and
 // behaviour as rtl/common/fl_ram_1r1w.v).
 //
-// Arrays of more than MACRO_MIN_BITS-1 bits are tiled from fakeregfile 1R1W macros
-// (32x46, 64x64, 128x64), chosen at elaboration for the smallest footprint (area
-// with halo plus a fixed cost per macro): N_BANKS banks in depth by N_SLICES
-// slices in width; only the addressed bank's port is enabled. Smaller arrays use
-// flops. Latency: rdata is valid in the cycle after ren and holds until the next
+// Flops or fakeregfile 1R1W macros (32x46, 64x64, 128x64), whichever is smaller,
+// chosen at elaboration: the tiling of the smallest footprint (area with halo plus a
+// fixed cost per macro; N_BANKS banks in depth by N_SLICES slices, only the addressed
+// bank's port enabled) against the flop array (flop and multiplexer area per bit);
+// arrays above FLOP_MAX_BITS bits always take macros (the flow keeps none in flops).
+// Latency: rdata is valid in the cycle after ren and holds until the next
 // read (a hold register captures the macro output; the macro output is not relied
 // on to hold). A read of the address written in the same cycle is a usage error
 // and returns undefined data. An address >= DEPTH is a usage error. rdata is
@@ -26,11 +27,7 @@ module fl_ram_1r1w #(
 );
 
     localparam integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-    // Arrays above 4096 bits are not mapped to flops by the flow.
-    localparam integer MACRO_MIN_BITS = 4097;
     localparam integer NUM_MACROS = 3;
-    // Placement cost per macro (power straps, pin access), in 0.1 um2.
-    localparam integer MACRO_OVERHEAD = 2000;
 
     initial begin
         if (DEPTH < 1) begin
@@ -77,44 +74,8 @@ module fl_ram_1r1w #(
         end
     endfunction
 
-    function integer ceil_div;
-        input integer num;
-        input integer den;
-        begin
-            ceil_div = (num + den - 1) / den;
-        end
-    endfunction
-
-    function integer best_macro;
-        input integer depth;
-        input integer width;
-        integer sel;
-        integer count;
-        integer cost;
-        integer best_cost;
-        begin
-            best_macro = 0;
-            best_cost  = 0;
-            for (sel = 0; sel < NUM_MACROS; sel = sel + 1) begin
-                count = ceil_div(depth, macro_depth(sel)) * ceil_div(width, macro_width(sel));
-                cost  = count * (macro_footprint(sel) + MACRO_OVERHEAD);
-                if ((sel == 0) || (cost < best_cost)) begin
-                    best_macro = sel;
-                    best_cost  = cost;
-                end
-            end
-        end
-    endfunction
-
-    localparam integer USE_MACRO = (DEPTH * WIDTH >= MACRO_MIN_BITS) ? 1 : 0;
-    localparam integer MACRO_SEL = best_macro(DEPTH, WIDTH);
-    localparam integer M_DEPTH = macro_depth(MACRO_SEL);
-    localparam integer M_WIDTH = macro_width(MACRO_SEL);
-    localparam integer M_ADDR_W = $clog2(M_DEPTH);
-    localparam integer N_BANKS = ceil_div(DEPTH, M_DEPTH);
-    localparam integer N_SLICES = ceil_div(WIDTH, M_WIDTH);
-    localparam integer BANK_W = (N_BANKS > 1) ? $clog2(N_BANKS) : 1;
-    localparam integer PAD_W = N_SLICES * M_WIDTH;
+    // Tiling, area comparison and the derived sizes (N_BANKS, N_SLICES, USE_MACRO, ...).
+    `include "fl_ram_tiling.vh"
 
     generate
         if (USE_MACRO == 1) begin : g_macro

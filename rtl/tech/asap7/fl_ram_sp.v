@@ -1,10 +1,11 @@
 // fl_ram_sp: single-port synchronous RAM, ASAP7 version (same ports and behaviour
 // as rtl/common/fl_ram_sp.v).
 //
-// Arrays of more than MACRO_MIN_BITS-1 bits are tiled from fakeram7 macros: the
-// macro size is chosen at elaboration for the smallest footprint (area with halo
-// plus a fixed cost per macro), then N_BANKS banks in depth by N_SLICES slices in
-// width. Only the addressed bank is enabled. Smaller arrays use flops.
+// Flops or fakeram7 macros, whichever is smaller, chosen at elaboration: the macro
+// tiling of the smallest footprint (area with halo plus a fixed cost per macro; N_BANKS
+// banks in depth by N_SLICES slices in width, only the addressed bank enabled) against
+// the flop array (flop and multiplexer area per bit); arrays above FLOP_MAX_BITS bits
+// always take macros (the flow keeps no larger array in flops).
 // Latency: rdata is valid in the cycle after en && !we. The macro output is not
 // relied on to hold: a hold register captures it and rdata selects the macro
 // output only in the cycle after a read, so rdata holds until the next read and
@@ -25,11 +26,7 @@ module fl_ram_sp #(
 );
 
     localparam integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-    // Arrays above 4096 bits are not mapped to flops by the flow.
-    localparam integer MACRO_MIN_BITS = 4097;
     localparam integer NUM_MACROS = 9;
-    // Placement cost per macro (power straps, pin access), in 0.1 um2.
-    localparam integer MACRO_OVERHEAD = 2000;
 
     initial begin
         if (DEPTH < 1) begin
@@ -95,44 +92,8 @@ module fl_ram_sp #(
         end
     endfunction
 
-    function integer ceil_div;
-        input integer num;
-        input integer den;
-        begin
-            ceil_div = (num + den - 1) / den;
-        end
-    endfunction
-
-    function integer best_macro;
-        input integer depth;
-        input integer width;
-        integer sel;
-        integer count;
-        integer cost;
-        integer best_cost;
-        begin
-            best_macro = 0;
-            best_cost  = 0;
-            for (sel = 0; sel < NUM_MACROS; sel = sel + 1) begin
-                count = ceil_div(depth, macro_depth(sel)) * ceil_div(width, macro_width(sel));
-                cost  = count * (macro_footprint(sel) + MACRO_OVERHEAD);
-                if ((sel == 0) || (cost < best_cost)) begin
-                    best_macro = sel;
-                    best_cost  = cost;
-                end
-            end
-        end
-    endfunction
-
-    localparam integer USE_MACRO = (DEPTH * WIDTH >= MACRO_MIN_BITS) ? 1 : 0;
-    localparam integer MACRO_SEL = best_macro(DEPTH, WIDTH);
-    localparam integer M_DEPTH = macro_depth(MACRO_SEL);
-    localparam integer M_WIDTH = macro_width(MACRO_SEL);
-    localparam integer M_ADDR_W = $clog2(M_DEPTH);
-    localparam integer N_BANKS = ceil_div(DEPTH, M_DEPTH);
-    localparam integer N_SLICES = ceil_div(WIDTH, M_WIDTH);
-    localparam integer BANK_W = (N_BANKS > 1) ? $clog2(N_BANKS) : 1;
-    localparam integer PAD_W = N_SLICES * M_WIDTH;
+    // Tiling, area comparison and the derived sizes (N_BANKS, N_SLICES, USE_MACRO, ...).
+    `include "fl_ram_tiling.vh"
 
     generate
         if (USE_MACRO == 1) begin : g_macro
