@@ -278,6 +278,9 @@ test_ctrlupd        CTRLUPD.interval 300 with idle gaps: dfi_ctrlupd_req with no
 test_wbuf_perf      forward-hit read latency (bound 12: the read budget up to the read-queue entry,
                     the forward accept, the write buffer's own forward latency of 2 cycles, ROB
                     and R FIFO, the budget's 3 spare cycles); drains under same-line merging
+test_wbuf_stream    every port streams full lines, no reads: write-in rate, WR rate, back-to-back
+                    WRs and B responses between them (figures, no bound: the statement of work
+                    has no write target); every line read back (scoreboard)
 test_ecc_sweep      every bit position of the 72-bit (39-bit) word, check bits included: one flip
                     each (OKAY, data; corrected log = the word's row, column, bank and the model
                     syndrome, uncorrectable log empty), two flips with every position in a pair

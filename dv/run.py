@@ -128,7 +128,7 @@ TESTS = [
     # AMBA Q-channel device reset rule of the bound Q-channel checker.
     ("test_qch_reset_rule", 491, CONFIGS),
     # Write buffer: write-in while the drain runs at the full WR rate (RAM bank figures).
-    ("test_wbuf_write_stream", 651, CONFIGS),
+    ("test_wbuf_stream", 651, CONFIGS),
 ]
 # The statement of work's performance measurements (make bench).
 BENCH = ["test_latency", "test_wbuf_perf", "test_bandwidth", "test_perf_seq",
