@@ -152,9 +152,23 @@ the grant monitor's read matching changed to the AXI4 per-ID rule in a copy of t
 the grant monitor in the repository checks strict per-port burst order and reports the
 overtaking as an error, so ``test_urgent_hol`` fails against it.
 
-``fl_axi_port_rd_beat`` holds up to 4 lines from the ROB. ``rsp_ready`` (registered) is high
-while at least two lines are free: the ROB picks a line in the cycle it sees rsp_ready and
-presents it one cycle later, so one line can be on its way when rsp_ready falls. A line pushed
+``fl_axi_port_rd_beat`` holds up to ``BUF_LINES`` = 4 lines from the ROB. ``rsp_ready``
+(registered) is high while at least two lines are free: the ROB picks a line in the cycle it
+sees rsp_ready and presents it one cycle later, so one line can be on its way when rsp_ready
+falls. A third line is the head line being walked. A line gives 4 R beats at both
+configurations (64 bytes on 128 bits, 32 bytes on 64 bits), one per cycle, so with three lines
+the next line is asked for when the new head line has its 4 beats left, and the beats stay back
+to back only if the ROB picks the port within 2 cycles of rsp_ready (a line picked in t is
+pushed in t + 1 and walked from t + 2). The ROB serves one line per cycle by round robin over
+the requesters with rsp_ready high, so under several streaming ports it comes later than that;
+the fourth line is that slack, and it stays. Measured with three lines (a copy of the tree with
+``BUF_LINES`` = 3 and the pointers wrapping at 2, camera-soc, ``dv/run.py -c camera_soc -t
+test_perf_seq,test_fill_wait,test_perf_adaptive,test_bandwidth --no-model-tests``) against the
+four-line figures that the README gives for the same RTL and seeds: test_perf_seq read
+utilization 0.9093 against 0.910; test_fill_wait with five ports streaming 36.2 mean and 59
+worst against 31.3 and 54 cycles; test_perf_adaptive 0.6906 adaptive and 0.6516 row-hit-first
+against 0.704 and 0.666 (that run also had the ROB forward credit at one held line, which left
+the other figures unchanged in a second run); test_bandwidth 0.6078 in both. A line pushed
 into a full buffer (a ROB contract violation) is dropped, never written over a held one. The
 head line gives one R beat per cycle: the bus-width slice of the line that holds the beat
 address (AXI lane placement), RID, RLAST on the last beat of the last piece, and RRESP:

@@ -179,9 +179,10 @@ Read reorder buffer (fl_rob)
   is complete at once (zero data). Space is reserved before the RD exists, so read data always
   has a place: the ROB never back-pressures the DFI and cannot deadlock.
 - Completion: a DRAM line (rd_valid) writes the line RAM and the entry's error flags; a forward
-  enters an 8-line FIFO that writes the RAM and the entry's uncorrectable flags (fwd_uerr, no
+  enters a 6-line FIFO that writes the RAM and the entry's uncorrectable flags (fwd_uerr, no
   corrected flag) in cycles without a DRAM line (fwd_credit while at most three lines are held,
-  covering the forwards accepted and not yet delivered). The RAM has one write port and DRAM
+  covering the forwards accepted and not yet delivered; sizing under "Line storage"). The RAM
+  has one write port and DRAM
   lines take it in every cycle they arrive (they have no back-pressure), so under a saturating
   read stream a forward could wait for a gap indefinitely; the FIFO's head line is therefore
   also a release candidate of its own (forward bypass, below) and leaves the FIFO when released,
@@ -203,6 +204,51 @@ Read reorder buffer (fl_rob)
 - Checker: ``dv/assertions/fl_rob_rel_chk.sv`` (bound into ``fl_rob``): every release comes
   with a pick and a presented line, at most one per cycle, and a stored line released for a
   requester is its oldest releasable line (by a grant sequence number of its own).
+
+Line storage
+------------
+
+The line-wide arrays of this unit, each sized from the latency it covers (doorbell-cam line 256
+bits, camera-soc 512):
+
+- Line FIFO of ``fl_dfi_wr`` (encoded lines waiting out the write latency): 6 lines, stays.
+  ``WQ_DEPTH = POP_MAX - DRAIN_LAT`` with ``POP_MAX = floor((3 + FL_PHY_WRLAT_MAX +
+  FL_PHY_WRDATA_MAX) / 4)`` is derived in the RTL from the legal timing range and checked at
+  elaboration ("Write data" above gives the count). It is exact: at one WR per cycle (tCCD_S =
+  4 nCK, one controller cycle) and the largest legal tphy_wrlat (24) and tphy_wrdata (7), six
+  lines wait at once. The range itself is the register file's (``doc/registers.rst``, "Timing
+  set"); the controller has no additive or parity latency, so the write latency is CWL (at
+  most 20 nCK, JESD79-4 "Mode Register MR2", CWL), and the range leaves tphy_wrlat 4 nCK above
+  it for a PHY that delays its command path. A range ending at 20 would give 5 lines. The FIFO
+  exists because the line is read from the write data buffer at WR issue (the read closes the
+  line, "Write data" above); reading it just in time would remove the FIFO but needs a "WR
+  issued" input on the write data buffer, which this unit does not have.
+- ROB forward FIFO: 6 lines (8 before). The write data buffer delivers a forward two cycles
+  after accepting it (``fwd_valid`` in a + 2, registered; ``doc/units/wbuf.rst``, "Latency"),
+  and accepts one only with ``fwd_credit`` high. The credit is high while at most
+  ``FWD_SLACK`` = 3 lines are held; a forward accepted in t may find the two accepted in t - 2
+  and t - 1 not yet pushed, so ``FWD_DEPTH = FWD_SLACK + FWD_LAT + 1`` = 6 lines hold every
+  forward the credit lets in. The 8 lines before assumed four cycles from acceptance to
+  ``fwd_valid``; the credit threshold is the same, so the FIFO never held more than 6 lines and
+  the ROB's timing is unchanged. While DRAM lines hold the RAM's write port, held lines leave
+  only by the forward bypass, and the three held lines let forwards queue behind a head that
+  waits for its ID. A threshold of one held line (4 lines of FIFO) was run at camera-soc
+  (``dv/run.py -c camera_soc --no-model-tests`` with test_perf_seq, test_bandwidth,
+  test_fill_wait, test_rready_hold, test_random and test_wbuf_perf, from a copy of the tree,
+  against the same copy with three): every figure was the same except test_random's (3.67
+  against 3.59 tREFI for its traffic, 249 against 207 cycles with no write-buffer credit; the
+  race count of test_race_rmw, 352 against 361, also moved), so three stay. An overrun
+  (a forward arriving at a full FIFO) is flagged by the FIFO's bound checker (``s_valid``
+  dropped before ``s_ready``); that check was not run against a planted undersized FIFO.
+- Line RAM: ``ROB_DEPTH`` lines, one per entry (``doc/signoff.rst``, "RAM macros and area",
+  for flops or macros).
+
+Flop bits of ``fl_rob`` at doorbell-cam (Yosys on the ASAP7 list, ``synth -run :fine``,
+``memory_map``, ``opt -fast``, ``stat -width``, hierarchy kept; the method of
+``doc/signoff.rst``, "RAM macros and area"): 7,603 with the line RAM in flops and the 8-line
+forward FIFO, 3,508 with the line RAM in macros, 2,971 with the 6-line forward FIFO (whole
+design: 42,059, 37,964, 37,427). The line FIFO of ``fl_dfi_wr`` is unchanged (``fl_dfi``:
+5,110).
 
 Hazards
 -------

@@ -87,6 +87,11 @@ module fl_axi_port_rd #(
 
     localparam integer AR_FIFO_DEPTH = 8;
     localparam integer R_FIFO_DEPTH = 8;
+    // Line buffer of the beat builder: two lines are kept free for the ROB's release loop (it
+    // picks a line in the cycle it sees rsp_ready and presents it one cycle later), one holds
+    // the line being walked, and the fourth covers the ROB's round robin over the requesters:
+    // with three lines the beats stay back to back only if the ROB picks the port within 2
+    // cycles of rsp_ready (doc/units/axi_port.rst gives what three lines cost at camera-soc).
     localparam integer BUF_LINES = 4;
     localparam integer OUT_W = $clog2(RD_OUT + 1);
     localparam [OUT_W-1:0] OUT_MAX = RD_OUT[OUT_W-1:0];

@@ -4,7 +4,7 @@
 // Latency: a line released in cycle t is presented in cycle t+1 (rsp_valid). A stored line is
 // releasable from the cycle after its data is written; an arriving line (rd_valid in cycle t)
 // whose entry is the head of its ID is released in t itself, bypassing the RAM, so rd_valid to
-// rsp_valid is one cycle. Forwards pass through an 8-entry FIFO into the RAM in cycles without
+// rsp_valid is one cycle. Forwards pass through a 6-entry FIFO into the RAM in cycles without
 // an arriving DRAM line; the FIFO's head line is also released from the FIFO itself when its
 // entry is the head of its ID (forward bypass), so a forward never waits for a gap in the DRAM
 // lines, which hold the RAM's single write port in every cycle they come.
@@ -13,7 +13,7 @@
 // no back-pressure: the ROB picks a line for requester p only while rsp_ready[p] is high, so
 // rsp_ready[p] in cycle t must guarantee room for the line presented in t and one more.
 // fwd_credit is high while the FIFO has room for every forward the buffer may have accepted
-// and not yet delivered (at most four cycles from acceptance to fwd_valid).
+// and not yet delivered (two cycles from acceptance to fwd_valid).
 // Release order: round robin over the requesters, the oldest releasable line (grant order) of
 // the winner. Structure: fl_rob_alloc (free list), fl_rob_order (per-ID linked lists),
 // fl_age_matrix (allocation order), fl_rob_pick (release pick), fl_ram_1r1w (line data),
@@ -66,10 +66,16 @@ module fl_rob #(
     localparam integer REQ_W = $clog2(NREQ);
     localparam integer KEY_W = REQ_W + AXI_ID_W;
     localparam integer WORDS = 8;
-    // Forward FIFO: 8 lines; credit while at least 5 are free (one accepted this cycle plus
-    // up to four accepted in earlier cycles and not yet delivered).
-    localparam integer FWD_DEPTH = 8;
-    localparam integer FWD_LAT = 4;
+    // Forward FIFO, sized from the credit loop. FWD_LAT: cycles from a forward's acceptance
+    // by the write buffer to its fwd_valid (accepted in a, fwd_valid in a+2, registered;
+    // doc/units/wbuf.rst, "Latency"). The credit is high while at most FWD_SLACK lines are
+    // held: while DRAM lines hold the RAM's write port, held lines leave only by the forward
+    // bypass, and the slack lets forwards queue behind a head that waits for its ID. On top of
+    // those, the FIFO takes the forwards accepted and not yet delivered: FWD_LAT earlier
+    // cycles' and this cycle's.
+    localparam integer FWD_LAT = 2;
+    localparam integer FWD_SLACK = 3;
+    localparam integer FWD_DEPTH = FWD_SLACK + FWD_LAT + 1;
     localparam integer FWD_W = IDX_W + WORDS + LINE_W;
     localparam integer FWD_LVL_W = $clog2(FWD_DEPTH + 1);
     localparam integer FWD_MAX_I = FWD_DEPTH - FWD_LAT - 1;
