@@ -327,8 +327,9 @@ RAM copies and their throughput
 The buffer keeps three RAMs of WB_LINES x LINE_W (16 kbit each at camera-soc, 32 x 512; 2 kbit
 at doorbell-cam, 8 x 256; ``doc/signoff.rst``, "RAM macros and area", gives the tiling). The
 reserved fill entry does not make any of them unneeded; each is kept for the throughput below.
-These figures are derived from the pipeline of this page and the reset timing set (tCCD_S =
-4 nCK, one core cycle at 1:4); no test measures them.
+The reasoning comes from the pipeline of this page and the reset timing set (tCCD_S = 4 nCK, one
+core cycle at 1:4); the second bank's share is measured under "Measured" below, the landing
+RAM's is not.
 
 - Two banks. A write drain at the full WR rate (one WR per core cycle, bank groups
   alternating) reads a bank in every cycle. With two banks the pool writes complete lines into
@@ -348,6 +349,55 @@ These figures are derived from the pipeline of this page and the reset timing se
   the entries' RAM steps (behind drains and forwards) do not let it know. With the landing RAM
   (one row per line) every fill is kept: fill RDs issue at the DRAM's rate, up to WB_LINES in
   flight, one per core cycle.
+
+Measured. The second bank against a diagnostic copy with one: in a copy of the tree,
+``fl_wbuf_data.v`` has ``wr_free1`` tied low, so every pool write goes to bank 0, ``loc`` stays
+0 and bank 1 is never written or read (a one-bank buffer's timing; bank 1's area stays). Both
+copies ran the same tests at the same seeds from their own builds. Both had the port line
+buffer at three lines and the ROB forward credit at one held line (the variants measured in
+``doc/units/axi_port.rst`` and ``doc/units/dfi.rst``; neither is on the write path).
+``test_wbuf_stream`` streams full lines from every port with no reads (its module text defines
+the figures); ``test_random`` reports the span of its fixed random traffic in tREFI;
+``test_wbuf_perf`` the WR commands issued while the write queue is at or above its high
+watermark.
+
+============================================= ========== =========== ============ ============
+Figure                                        camera-soc camera-soc  doorbell-cam doorbell-cam
+                                              two banks  one bank    two banks    one bank
+============================================= ========== =========== ============ ============
+test_wbuf_stream: core cycles per line in     1.00       1.83        1.99         1.99
+test_wbuf_stream: core cycles per WR          1.09       1.87        1.94         1.94
+test_wbuf_stream: WR one cycle after the last 367 of 384 200 of 384  65 of 128    64 of 128
+test_wbuf_stream: B between back-to-back WRs  350        74          3            2
+test_random: span of its traffic (tREFI)      3.67       3.67        1.13         1.42
+test_random: cycles with no write credit      249        1,165       1,339        1,391
+test_single_beat_wr: cycles per B, sequential 1.0010     1.1435 fail 1.9979       1.9979
+test_single_beat_wr: the same, eight lines    1.4241     1.7466      2.4251       2.4251
+test_perf_adaptive: adaptive utilization      0.6906     0.6956      -            -
+test_perf_adaptive: row-hit-first             0.6516     0.6576      -            -
+test_wbuf_perf: WR above the high watermark   532        360         71           84
+test_wbuf_perf: cycles above it               2,411      1,625       1,042        1,021
+============================================= ========== =========== ============ ============
+
+At camera-soc the second bank nearly doubles the write-in rate of a full-line stream: with one
+bank the pool cannot write a line into the RAM while the drain reads it, the credit falls, and
+the drain itself slows (fewer lines reach the write queue in time). With one bank
+test_single_beat_wr fails at camera-soc (1.1435 core cycles per B against its bound of 1.0042;
+at doorbell-cam both give 1.9979 against 2.0607), so the second bank is needed by a test and
+stays. At doorbell-cam the two ports supply at most one line per 1.6 core cycles and the
+stream is bound by the ports, but
+test_random's fixed traffic takes 26 % longer with one bank (test_random at camera-soc runs for
+a fixed number of tREFI, so its span does not move there). test_perf_adaptive does not depend
+on it (0.6956 with one bank, 0.6906 with two). Runs: each configuration from two copies of the
+tree, ``dv/run.py -c <config> --no-model-tests`` with test_wbuf_stream (then named
+test_wbuf_write_stream), test_random, test_wbuf_perf, test_single_beat_wr and, at camera-soc,
+test_perf_adaptive; the two-bank test_wbuf_stream, test_single_beat_wr and test_perf_adaptive
+figures at camera-soc come from a second run of the two-bank copy with ``--no-build``.
+
+The landing RAM was not measured: without it a fill that finds neither the fill entry nor a
+spare entry free has nowhere to go (the fill data has no back-pressure), so a copy without it
+loses data rather than running slower, and the scheduler's fill-RD issue would have to change
+to make one; no such copy was made.
 
 Latency
 -------
