@@ -163,12 +163,14 @@ pushed in t + 1 and walked from t + 2). The ROB serves one line per cycle by rou
 the requesters with rsp_ready high, so under several streaming ports it comes later than that;
 the fourth line is that slack, and it stays. Measured with three lines (a copy of the tree with
 ``BUF_LINES`` = 3 and the pointers wrapping at 2, camera-soc, ``dv/run.py -c camera_soc -t
-test_perf_seq,test_fill_wait,test_perf_adaptive,test_bandwidth --no-model-tests``) against the
-four-line figures that the README gives for the same RTL and seeds: test_perf_seq read
-utilization 0.9093 against 0.910; test_fill_wait with five ports streaming 36.2 mean and 59
-worst against 31.3 and 54 cycles; test_perf_adaptive 0.6906 adaptive and 0.6516 row-hit-first
-against 0.704 and 0.666 (that run also had the ROB forward credit at one held line, which left
-the other figures unchanged in a second run); test_bandwidth 0.6078 in both. A line pushed
+test_perf_seq,test_fill_wait,test_perf_adaptive,test_bandwidth,test_rready_hold
+--no-model-tests``) against the same run of this tree (four lines; its figures are the
+README's): test_perf_seq read utilization 0.9093 against 0.9100; test_fill_wait with five
+ports streaming 36.2 mean and 59 worst against 31.3 and 54 cycles; test_perf_adaptive 0.6906
+adaptive and 0.6516 row-hit-first against 0.7042 and 0.6660 (that run also had the ROB forward
+credit at one held line, which left the other figures unchanged in a second run);
+test_rready_hold 41.5 mean and 72.0 worst against 40.9 and 71.2; test_bandwidth 0.6078 in
+both. A line pushed
 into a full buffer (a ROB contract violation) is dropped, never written over a held one. The
 head line gives one R beat per cycle: the bus-width slice of the line that holds the beat
 address (AXI lane placement), RID, RLAST on the last beat of the last piece, and RRESP:

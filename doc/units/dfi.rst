@@ -230,12 +230,15 @@ bits, camera-soc 512):
   and t - 1 not yet pushed, so ``FWD_DEPTH = FWD_SLACK + FWD_LAT + 1`` = 6 lines hold every
   forward the credit lets in. The 8 lines before assumed four cycles from acceptance to
   ``fwd_valid``; the credit threshold is the same, so the FIFO never held more than 6 lines and
-  the ROB's timing is unchanged. While DRAM lines hold the RAM's write port, held lines leave
-  only by the forward bypass, and the three held lines let forwards queue behind a head that
-  waits for its ID. A threshold of one held line (4 lines of FIFO) was run at camera-soc
-  (``dv/run.py -c camera_soc --no-model-tests`` with test_perf_seq, test_bandwidth,
+  the ROB's timing is unchanged (at camera-soc this tree gives the README's figures of
+  test_perf_seq, test_fill_wait, test_perf_adaptive and test_bandwidth to the last digit).
+  While DRAM lines hold the RAM's write port, held lines leave only by the forward bypass, and
+  the three held lines let forwards queue behind a head that waits for its ID. A threshold of
+  one held line (4 lines of FIFO) was run at camera-soc (``dv/run.py -c camera_soc
+  --no-model-tests`` with test_perf_seq, test_bandwidth,
   test_fill_wait, test_rready_hold, test_random and test_wbuf_perf, from a copy of the tree,
-  against the same copy with three): every figure was the same except test_random's (3.67
+  against the same copy with three; both copies had the port line buffer at three lines, see
+  ``doc/units/axi_port.rst``): every figure was the same except test_random's (3.67
   against 3.59 tREFI for its traffic, 249 against 207 cycles with no write-buffer credit; the
   race count of test_race_rmw, 352 against 361, also moved), so three stay. An overrun
   (a forward arriving at a full FIFO) is flagged by the FIFO's bound checker (``s_valid``
