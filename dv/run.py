@@ -139,6 +139,8 @@ TESTS = [
     ("test_port_reset_quiesce", 661, CONFIGS),
     ("test_rready_hold_lp", 671, CONFIGS),
     ("test_qch_rmw", 681, CONFIGS),
+    # Write buffer: write-in while the drain runs at the full WR rate (RAM bank figures).
+    ("test_wbuf_stream", 651, CONFIGS),
 ]
 # The statement of work's performance measurements (make bench).
 BENCH = ["test_latency", "test_wbuf_perf", "test_bandwidth", "test_perf_seq",
