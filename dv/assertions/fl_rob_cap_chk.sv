@@ -12,7 +12,8 @@
 //   min(cfg_urgent_rdq_rsv, RDQ_DEPTH - 1) entries are free; the count is zero whenever the
 //   read queue reports itself empty (the release events are the queue's own).
 // The counts at a_rd_valid include the releases up to the grant cycle, one cycle more than
-// the admission saw, so each property holds with margin.
+// the admission saw (two for a forward release, which the queue subsystem registers before the
+// admission sees it), so each property holds with margin.
 module fl_rob_cap_chk #(
     parameter integer NREQ      = 7,
     parameter integer ROB_DEPTH = 64,

@@ -8,3 +8,10 @@ bind fl_ram_sp fl_ram_sp_chk #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH)
 ) u_chk (.*);
+// The buffer's own checkers, as the top level binds them (dv/assertions/fl_queue_bind.sv): in
+// this testbench the forward credit runs out, which no top-level test makes happen.
+bind fl_wbuf fl_wbuf_chk #(
+    .WB_LINES(WB_LINES),
+    .ROB_W   (ROB_W)
+) u_chk (.*);
+bind fl_wbuf_data fl_wbuf_data_chk #(.WB_LINES(WB_LINES)) u_chk (.*);

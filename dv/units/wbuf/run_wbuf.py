@@ -33,9 +33,10 @@ TESTS = [
     ("test_wbuf_random", 241),
 ]
 
-# Bound checkers of the cells inside the buffer (bound by fl_wbuf_tb_bind.sv) and of the
-# buffer's pool and fill path (each file carries its own bind directive).
-CHECKERS = ["fl_ram_sp_chk.sv", "fl_wbuf_pool_chk.sv", "fl_wbuf_land_chk.sv"]
+# Bound checkers of the cells inside the buffer and of the buffer itself (bound by
+# fl_wbuf_tb_bind.sv), and of its pool and fill path (each file carries its own bind).
+CHECKERS = ["fl_ram_sp_chk.sv", "fl_wbuf_pool_chk.sv", "fl_wbuf_land_chk.sv", "fl_wbuf_chk.sv",
+            "fl_wbuf_data_chk.sv"]
 
 
 def read_list(path):
