@@ -748,9 +748,10 @@ one port while another port reads lines it has just written). The write buffer u
 drives fwd_credit low at random: with ``fl_wbuf_chk`` and ``fl_wbuf_data_chk`` bound there in a
 private copy of its bind file, the unchanged buffer passes its five tests at doorbell-cam, and
 with the fault test_wbuf_forward, test_wbuf_hazard and test_wbuf_random fail ``a_fwd_credit``.
-The unit testbench's own bind file (``dv/units/wbuf/fl_wbuf_tb_bind.sv``) does not bind these
-two checkers; they are checked from the first reset on, as ``fl_wbuf_land_chk`` is, so that it
-can.
+The unit testbench's bind file (``dv/units/wbuf/fl_wbuf_tb_bind.sv``) now binds these two
+checkers (checked from the first reset on, as ``fl_wbuf_land_chk`` is): ``make test``'s unit
+testbench run passes with them, 10 of 10 in both configurations (``dv/units/wbuf/run_wbuf.py
+-j 2``).
 
 Proofs of ``fl_power_qch`` and ``fl_arb_admit`` (``dv/formal``): planted faults in copies, run
 through the same harness, each failing its property: for ``fl_power_qch`` QACCEPTn falling

@@ -83,8 +83,8 @@ description; `make synth`, `make pnr` and `make gls` are the sign-off flow (`doc
 
 ## Features and status
 
-Every unit of the statement of work is in RTL, instantiated in `rtl/top/fl_ddrc.v` and
-exercised by the top-level suite in both configurations (`make test`). This is not release 1.0:
+Every unit of the statement of work is in RTL, instantiated under `rtl/top/fl_ddrc.v` (in
+its port, request, queue and command subsystems) and exercised by the top-level suite in both configurations (`make test`). This is not release 1.0:
 the known-issues list below has failing tests, missed targets and sign-off steps not done.
 
 - AXI4 ports: INCR, WRAP and FIXED bursts (FIXED: same address and byte lanes every beat),
@@ -141,7 +141,11 @@ the known-issues list below has failing tests, missed targets and sign-off steps
   overflow flags, interrupt, poison, error injection, background scrubber.
 - Power: clock gating per port, for the request-side units and for the scheduler, bank
   machines, refresh, DFI datapath and init while every rank is in self-refresh with nothing to
-  do (a `test_en` input forces every gate open; no scan chain), automatic power-down and
+  do, and inside the register file (APB-written registers, timing sets, counters and logs,
+  each gate opened by its own events) and the power manager (saturated idle counters, the idle
+  frequency sequencer): 91.8 % of the flop bits of camera-soc and 91.5 % of doorbell-cam behind
+  a gate (`make -C syn clock-gating`; a `test_en` input forces every gate open; no scan
+  chain), automatic power-down and
   self-refresh (tCKSRE and tCKSRX counted around the DRAM clock stop), the DFI low-power
   handshake, Q-channel per port and for the controller (QACCEPTn and QDENY low in reset, the
   channel leaves reset in Q_STOPPED or Q_EXIT by the level of QREQn; an exit from quiesce wakes
@@ -302,22 +306,32 @@ Built but not landed, not built, or limits found:
   budgets are estimates from logic levels, and 477 camera-soc unit ports need more than a
   cycle across both sides of their boundary in that estimate. `make gls` passed on the
   doorbell-cam netlist of an earlier commit (593beb6) and was not run on this tree.
-- Structure: the top level is not split into port, request-side and command subsystems;
-  `fl_ddrc.v`, `fl_regs.v` and `fl_sched.v` are past 600 lines (mostly wiring and decode).
-- Clock gating: the register file and the power manager run on the free clock; `test_en`
-  forces every gate open, there is no scan chain.
-- Write buffer: the three full-depth RAM copies stay (98 kbit of macros at camera-soc); the
-  throughput each is kept for (`doc/units/wbuf.rst`, "RAM copies and their throughput") is
-  derived, not measured. In in-order mode a fill RD is still served with the writes.
-- Urgent display reads in the 2x and 4x fine-granularity modes (`test_perf_urgent_fgr`, with a
-  display read timed from each REF): 150.4 cycles worst in 2x, 119.2 in 4x at the test's seed
-  611, but not at every seed: with `--seed 612` the 4x sideband phase reaches 162.4 (160.0
-  with `--seed 613`), a read whose AR came 6 cycles after a REF of its rank and that waited
-  for a second REF of the rank issued when the first one's tRFC4 ended, while the urgent read
-  was queued (not analysed: a forced REF at the owed limit or the idle-slot rule).
-- Single-beat writes at doorbell-cam run at one per 2.0 core cycles; the port page attributes
-  this to 4 outstanding writes against the AW-to-B round trip, but a planted extra cycle on the
-  B path did not change the rate, so another limit downstream is likely (not localized).
+- Structure: the top level is split into subsystems (`fl_ddrc_port` per port, `fl_ddrc_req`,
+  `fl_ddrc_queue`, `fl_ddrc_cmd`; `doc/architecture.rst`, "Subsystems", lists every boundary
+  signal, registered or combinational with its reason), but `fl_ddrc.v` is still 1,274 lines
+  (about 180 of them its port list, the rest configuration wires and instances), `fl_ddrc_cmd.v`
+  639 and `fl_regs.v` 771 (523 without comments and ports). The split of the top and of
+  `fl_regs` was checked by the suite and by identical unit budgets, not by an equivalence
+  proof (eqy did not finish); the scheduler's split was proved equivalent by eqy at doorbell-cam
+  (530 of 530 partitions, `abc pdr`) and not at camera-soc (156 of 994 when stopped).
+- Clock gating: the Q-channel state machines and the interrupt block run on the free clock;
+  `test_en` forces every gate open, there is no scan chain. A planted fault in the frequency
+  sequencer's gate enable (the mode-register list flag left out) was caught by no test
+  (`doc/units/power.rst`); tests not written yet: an illegal map shadow value followed at once
+  by CTRL.map_apply, a timing apply after a completed frequency change, an idle counter
+  restarting after saturation.
+- Write buffer: the landing RAM was not measured against a copy without it (fills would be
+  lost there); the second bank is measured (`doc/units/wbuf.rst`). The DFI write queue keeps 6
+  ECC-encoded lines (about 2,100 flops at doorbell-cam, 3,900 at camera-soc) where a write
+  buffer read timed to the write latency would need none (not built). In in-order mode a fill
+  RD is still served with the writes.
+- Single-beat writes at doorbell-cam run at one per 2.0 core cycles: the 4 outstanding writes
+  of a port against the AW-to-B round trip (20 ns per 4 bursts, measured per stage in
+  `doc/units/axi_port.rst`); shortening it needs the AW and W pop in one cycle or fewer
+  synchronizer stages (not done).
+- Urgent reads after a REF (seen in `test_perf_urgent_fgr`, within the target): a refresh the
+  scheduler has started is kept when an urgent read arrives after it; another port's miss may
+  open a row in the urgent read's bank first.
 - Bandwidth regulators: a bucket of one piece (burst 0 or 1) loses the tokens of its grant
   wait and stays below its rate under contention (the specification's accuracy rule has no
   lower bound there; `doc/units/arb.rst`).
@@ -325,8 +339,14 @@ Built but not landed, not built, or limits found:
   does not make the write fail; software keeps every sharer of a lock on one port.
 - Port reset: a write burst over several lines cut by the reset can leave a prefix of whole
   lines written. A core reset without the port resets loses the ports' outstanding
-  transactions. No test sends an urgent AR of the ID being split or resets a port while an
-  urgent burst overtakes.
+  transactions; no test covers it (the bound AXI checkers count such transactions as
+  outstanding for ever), and a planted fault that keeps the core reset from starting the port
+  hold was not caught (`test_core_reset_alone` runs the core reset with nothing outstanding).
+  The grant monitor matches a port reset's drained grants in issue order, not per ID
+  (`test_port_reset_urgent` matches them per ID itself).
+- Quiesce with partial lines in the write buffer (`test_qch_rmw`): planted faults that leave
+  the write queue and write buffer out of the controller's drain condition were not caught;
+  another condition keeps self-refresh entry behind queued writes (not localized).
 - Refresh: from half the postponement limit owed an unforced REF goes when no row hit of the
   rank is queued, so the rank's queued misses wait tRFC (`doc/units/refresh.rst`,
   "Placement"). The first read after a self-refresh exit waits for the extra REF (tXS +
@@ -344,10 +364,12 @@ Built but not landed, not built, or limits found:
 - Verification: same-address order is checked on read data by grant order, not on the DFI
   command order. The read admission is proved formally for two requesters with a ROB of 4
   lines and three with a ROB of 2 only (larger sizes did not complete); the configurations' sizes are checked in
-  simulation by its bound SVA. The Q-channel checker's controller rules (`m_*`) and several
-  queue and write-buffer checker properties (listed in `doc/testplan.rst`) were not shown
-  failing by a planted fault. The mutation table's kills of its former survivors come from
-  single-row re-runs; the full table ran in the `.ci/run` below.
+  simulation by its bound SVA. Every bound checker property of `doc/testplan.rst`'s list was
+  shown failing by a planted fault except `fl_wbuf_chk` `a_fwd_credit` (shown failing only in
+  the write buffer's unit testbench, which binds it; no top-level test lowers the forward
+  credit) and `a_cap` (a grant over the cap fails `a_cap_grant` first). The scheduler's
+  `rank_block` input tied low passes `test_power` at doorbell-cam (the bank machines' own
+  low-power flags keep commands away; no checker watches `rank_block`).
 - Register description: the generated C header and IP-XACT carry camera-soc reset values only;
   IP-XACT shows write-1-to-pulse fields as read-write volatile; `test_regmap_rdl` does not check
   reserved bits.
