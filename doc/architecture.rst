@@ -150,11 +150,10 @@ Registered:
      - req
      - power, regs, cmd
      - flop
-   * - ``fwd_valid``, ``fwd_rob_idx``, ``fwd_data``, ``fwd_uerr``, ``wb_credit``,
-       ``rdq_rel_fwd``
+   * - ``fwd_valid``, ``fwd_rob_idx``, ``fwd_data``, ``fwd_uerr``, ``wb_credit``
      - queue
      - req
-     - flop (``rdq_rel_fwd``: the boundary register in ``fl_ddrc_queue``)
+     - flop
    * - ``rq_bank``, ``rq_row``, ``rq_col``, ``rq_tag``, ``rq_older``, ``rq_alloc_bank``,
        ``wq_bank``, ``wq_row``, ``wq_col``, ``wq_older``,
        ``wq_alloc_bank``, ``wrq_count``, ``drain_rsp_valid``, ``drain_rsp_data``,
@@ -220,6 +219,18 @@ Combinational, kept (the exceptions of the budget):
      - port
      - 1
      - The ROB's line select; a flop adds a cycle to every read's return.
+   * - ``fwd_req_valid``, ``fwd_req_ready``
+     - queue
+     - req
+     - 45
+     - The forward handshake (the write buffer's bank-conflict check behind the ROB's
+       credit), counted by the read admission as a read-queue release: 3040 ps through the
+       boundary with the admission's input register in the estimate of ``make -C syn
+       budgets``, past the 2500 ps cycle (a known timing risk). A register at the boundary
+       made the release two cycles late in the admission, whose count must take a release in
+       the cycle after it (the queue offers the entry to the arbiter then): the admission's
+       free count wrapped below zero and its checker stopped ``test_mut_rdq_full`` at
+       camera-soc (``m_rdq_credit``), so the register was taken out again.
    * - ``rsp_line_done``
      - port
      - req
@@ -296,27 +307,23 @@ Combinational, kept (the exceptions of the budget):
      - Asynchronous FIFO flags and read data (fl_fifo_async); chip outputs, timed by the
        output delays of ``syn/fl_ddrc.sdc``.
 
-Two boundary outputs were combinational in the first split and are registered now; neither
-is on the path of the idle row-hit read:
+One boundary output was combinational in the first split and is registered now; it is not
+on the path of the idle row-hit read (a register on the forward release was tried and taken
+out again, see the forward handshake above):
 
-- ``rdq_rel_fwd`` (``fl_ddrc_queue`` to the read admission in ``fl_ddrc_req``) replaces the
-  forward handshake ``fwd_req_valid`` and ``fwd_req_ready`` (45 levels, the write buffer's
-  bank-conflict check behind the ROB's credit; with the admission's input register, 3040 ps
-  through the boundary in the estimate of ``make -C syn budgets``, past the 2500 ps cycle; the
-  path is gone from that estimate now). The admission counts the freed read-queue entry one
-  cycle later, which only makes the urgent reserve stricter for that cycle; the read admission
-  checker (``fl_rob_cap_chk``) still counts the release at the handshake itself.
 - ``ref_pending`` (``fl_ddrc_cmd`` to the register file, 6 levels), a status field read over
   APB: one refresh clock later than the refresh engine's count.
 
-After both: ``dv/run.py -c doorbell_cam`` with test_smoke, test_latency (19 cycles, limit 21),
-test_random, test_power, test_port_reset, test_reset_traffic, test_race_drain, test_qchannel,
+With both registers (the forward release and ``ref_pending``): ``dv/run.py -c doorbell_cam``
+with test_smoke, test_latency (19 cycles, limit 21), test_random, test_power, test_port_reset, test_reset_traffic, test_race_drain, test_qchannel,
 test_wbuf_perf (forward latency 11, bound 12), test_refresh, test_race_refresh, test_regs,
 test_mut_rdq_full, test_rready_hold and test_fill_wait passed (15 of 15); then the full
 doorbell-cam suite passed (71 tests, the one known failure as before), and at camera-soc
 test_smoke, test_latency (19 cycles), test_random, test_wbuf_perf and test_refresh passed and
 test_perf_urgent failed as its known failure with the figures of the split before the two
-registers (171.2 cycles with the sideband, 143.2 with the port's urgent flag).
+registers (171.2 cycles with the sideband, 143.2 with the port's urgent flag); the
+``.ci/run`` of the merged tree then failed ``test_mut_rdq_full`` at camera-soc (above), and
+the forward-release register was taken out.
 
 Constant in doorbell-cam: ``wr_req_rmw`` (the port never asks for read-modify-write, the
 buffer decides it) and ``pwr_req_rank`` (one rank).

@@ -4,8 +4,7 @@
 // vector by their register names inside the bound module. The read admission checker is
 // bound into fl_ddrc (ports by the top level's wire names; the grant's requester index and
 // the per-requester ROB releases, scrubber included, from inside fl_ddrc_req, where the
-// arbiter and the ROB sit, the forward handshake from inside fl_ddrc_queue, where the
-// admission gets it one cycle later); the ROB release checker into
+// arbiter and the ROB sit); the ROB release checker into
 // fl_rob; the bandwidth regulator checker into fl_arb_bw (its tokens flags by their names).
 bind fl_arb_pick fl_arb_pick_chk #(
     .N   (N),
@@ -29,8 +28,6 @@ bind fl_ddrc fl_rob_cap_chk #(
     .a_rd_req     (u_req.a_rd_req),
     .rsp_valid    (u_req.rsp_valid),
     .rsp_line_done(u_req.rsp_line_done),
-    .fwd_req_valid(u_queue.fwd_req_valid),
-    .fwd_req_ready(u_queue.fwd_req_ready),
     .*
 );
 bind fl_rob fl_rob_rel_chk #(

@@ -402,7 +402,8 @@ module fl_ddrc #(
     wire                          a_wr_hiqos;
     wire                          rdq_credit;
     wire                          wb_credit;
-    wire                          rdq_rel_fwd;
+    wire                          fwd_req_valid;
+    wire                          fwd_req_ready;
     wire                          fwd_valid;
     wire [ROB_W-1:0]              fwd_rob_idx;
     wire [LINE_W-1:0]             fwd_data;
@@ -716,7 +717,8 @@ module fl_ddrc #(
         .wb_credit           (wb_credit),
         .wb_idle             (wb_idle),
         // forwarded lines
-        .rdq_rel_fwd         (rdq_rel_fwd),
+        .fwd_req_valid       (fwd_req_valid),
+        .fwd_req_ready       (fwd_req_ready),
         .fwd_valid           (fwd_valid),
         .fwd_rob_idx         (fwd_rob_idx),
         .fwd_data            (fwd_data),
@@ -788,7 +790,8 @@ module fl_ddrc #(
         .rdq_credit         (rdq_credit),
         .wb_credit          (wb_credit),
         // forwarded lines (ROB)
-        .rdq_rel_fwd        (rdq_rel_fwd),
+        .fwd_req_valid      (fwd_req_valid),
+        .fwd_req_ready      (fwd_req_ready),
         .fwd_valid          (fwd_valid),
         .fwd_rob_idx        (fwd_rob_idx),
         .fwd_data           (fwd_data),

@@ -5,8 +5,7 @@
 // Latency: grant register to a read-queue entry in three cycles (mapper, buffer read check,
 // queue write); to a write-queue entry likewise (mapper, buffer line allocation, queue write).
 // Handshakes: grants a_rd_valid / a_wr_valid are strobes bounded by rdq_credit / wb_credit;
-// forwards fwd_valid bounded by fwd_credit; rdq_rel_fwd, a read-queue entry freed by its
-// forward, one cycle after the forward handshake (registered boundary); the command bus,
+// forwards fwd_req_valid/fwd_req_ready, then fwd_valid bounded by fwd_credit; the command bus,
 // issue strobes, drain and fill from the command side have no back-pressure.
 `include "fl_defs.vh"
 
@@ -60,7 +59,8 @@ module fl_ddrc_queue #(
     output wire                          rdq_credit,
     output wire                          wb_credit,
     // ---------------------------------------------------------------- forwarded lines (ROB)
-    output wire                          rdq_rel_fwd,     // registered, for the admission
+    output wire                          fwd_req_valid,
+    output wire                          fwd_req_ready,
     output wire                          fwd_valid,
     output wire [ROB_W-1:0]              fwd_rob_idx,
     output wire [8*LINE_BYTES-1:0]       fwd_data,
@@ -193,8 +193,6 @@ module fl_ddrc_queue #(
     wire [WB_W-1:0]               wao_prev_line;
     wire [WB_LINES-1:0]           wb_need_fill;
     wire [WB_LINES-1:0]           wb_fwd_ok;
-    wire                          fwd_req_valid;
-    wire                          fwd_req_ready;
     wire [WB_W-1:0]               fwd_req_line;
     wire [ROB_W-1:0]              fwd_req_rob_idx;
     wire [WB_LINES-1:0]           rdq_line_ref;
@@ -205,22 +203,6 @@ module fl_ddrc_queue #(
     wire [NUM_RANKS-1:0]          wrq_rank_pend;
 
     assign rank_pend = rdq_rank_pend | wrq_rank_pend;
-
-    // A read-queue entry freed by its forward, registered at the boundary: the handshake ends
-    // a deep path (the buffer's bank conflict check and the ROB's credit) and the read
-    // admission only counts the release, one cycle later than before (a later release only
-    // makes the read-queue reserve stricter).
-    reg rdq_rel_fwd_reg;
-
-    always @(posedge unit_clk) begin
-        if (rst) begin
-            rdq_rel_fwd_reg <= 1'b0;
-        end else begin
-            rdq_rel_fwd_reg <= fwd_req_valid && fwd_req_ready;
-        end
-    end
-
-    assign rdq_rel_fwd = rdq_rel_fwd_reg;
     assign rq_alloc_bank = rco_user[RC_USER_W-1 -: BANK_W];
     assign wq_alloc_bank = wao_user[WI_USER_W-1 -: BANK_W];
 

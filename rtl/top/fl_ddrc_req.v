@@ -92,7 +92,8 @@ module fl_ddrc_req #(
     input  wire                          wb_credit,
     input  wire                          wb_idle,         // scrubber: buffer drained
     // ---------------------------------------------------------------- forwarded lines
-    input  wire                          rdq_rel_fwd,     // read-queue release (forward)
+    input  wire                          fwd_req_valid,   // read-queue releases
+    input  wire                          fwd_req_ready,
     input  wire                          fwd_valid,
     input  wire [ROB_W-1:0]              fwd_rob_idx,
     input  wire [8*LINE_BYTES-1:0]       fwd_data,
@@ -292,7 +293,7 @@ module fl_ddrc_req #(
         .rob_rel        (rsp_valid),
         .line_done      (rsp_line_done),
         .rdq_rel_dram   (rd_issue_valid),
-        .rdq_rel_fwd    (rdq_rel_fwd),
+        .rdq_rel_fwd    (fwd_req_valid && fwd_req_ready),
         .adm_rd_valid   (adm_rd_valid),
         .adm_rd_urgent  (adm_rd_urgent)
     );
