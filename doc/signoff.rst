@@ -316,6 +316,41 @@ the RTL of commit 56b78ac (the sign-off scripts changed after it, the RTL did no
    about 6 hours at the load of that run. Placement of 600,000 cells needs about 18 GB, which
    does not fit beside the two layout runs on this 23 GB machine. Not started.
 
+``make pnr`` on the RTL of commit 6d75c21 (doorbell-cam, that commit's budgets, NUM_CORES=2)
+   Two unit lists side by side from a copy of that commit (a third for a re-run and two more
+   units later), started 23:24 UTC; every run was paused (SIGSTOP) while the two ``.ci/run``
+   of the day ran (01:44 to 02:22 and 02:25 to 03:05 UTC). Routed and passing
+   (``syn/report.py routed``: every net routed, router DRC report empty, setup and hold met
+   at WC and BC; worst slack in ps; cells and flops after synthesis; flow minutes summed from
+   the flow's logs):
+
+   ================================ ======= ======= ========== ========== ======== ======== ====
+   Unit                             cells   flops   setup WC   setup BC   hold WC  hold BC  min
+   ================================ ======= ======= ========== ========== ======== ======== ====
+   fl_arb_admit                     465     31      +471.3     +573.6     +96.1    +28.0    4
+   fl_refresh                       1,145   92      +1411.4    +1791.4    +69.9    +18.2    8
+   fl_scrub                         1,072   48      +481.2     +857.0     +96.2    +19.5    11
+   fl_addr_map (read)               812     61      +756.8     +965.3     +67.0    +19.0    13
+   fl_addr_map (write)              1,733   344     +716.6     +942.9     +49.7    +15.7    30
+   fl_arb_bw                        1,819   145     +396.2     +518.3     +63.2    +13.0    17
+   fl_wrq                           2,981   401     +487.7     +561.2     +66.1    +11.9    67
+   ================================ ======= ======= ========== ========== ======== ======== ====
+
+   The write-side address mapper first stopped in clock tree synthesis: its hold repair (345
+   endpoints, nearly all registered payload outputs of a unit whose own clock tree is short)
+   reached the resizer's cap of 20 % inserted buffers (RSZ-0060); it passed with the cap
+   raised for that run (``syn/unit/doorbell_cam_fl_addr_map__u_map_wr.mk``, 690 hold
+   buffers). In detailed routing when this entry was written: ``fl_init`` (two router
+   violations left after 84 minutes of detailed routing; the run of 7421e85 stopped at the
+   same point), ``fl_arb`` and ``fl_bank``. Not reached: ``fl_rdq``, ``fl_axi_port``,
+   ``fl_dfi``, ``fl_rob``, ``fl_power``, ``fl_regs``, ``fl_sched``, ``fl_wbuf``. Since 6d75c21
+   the RTL of ``fl_refresh``, ``fl_power``, ``fl_regs``, ``fl_sched`` (split into submodules,
+   proved equivalent at doorbell-cam), ``fl_rob`` (line RAM in four fakeregfile_64x64
+   macros), ``fl_axi_port`` and the top level changed; the RTL and budgets of
+   ``fl_arb_admit``, ``fl_scrub``, both address mappers, ``fl_arb_bw`` and ``fl_wrq`` did not,
+   so their results hold for the current tree. The target fails: 11 of 18 units without a
+   routed result.
+
 ``make pnr`` on the RTL of commit 7421e85 (doorbell-cam, the budgets of commit 4d84d8e,
 NUM_CORES=2, two unit lists run side by side from a copy of that commit; started 18:34 UTC,
 a first start failed in synthesis on budget files without the ports added since and was

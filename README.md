@@ -187,7 +187,7 @@ the verification figures.
 | Random 64-byte traffic, 2 reads per write: adaptive >= 1.08 x in-order data-bus utilization | 0.704 vs 0.276 (2.55 x); row-hit-first without history tables 0.666 | `test_perf_adaptive` | met |
 | Idle row-hit read, AR to first R excluding the crossing: <= 14 + read latency (7) = 21 | 19 (24 with both crossings); doorbell-cam 19 | `test_latency` | met |
 | Urgent display reads, five ports saturating: worst case <= 160 | 1x refresh mode: 171.2 (ARURGENT sideband), 143.2 (port marked urgent); 100.0 / 91.2 without a refresh in the window; background utilization 0.62 / 0.59 | `test_perf_urgent` | missed in 1x mode (known issue: a display AR just after a REF start) |
-| same, fixed 2x and 4x refresh modes (tRFC2 260 ns, tRFC4 160 ns), a display read timed 1 to 4 cycles after each REF besides the random stream | 2x: 148.0 (sideband), 150.4 (port marked urgent); 4x: 119.2, 103.2; 87.2 / 77.6 / 80.8 / 76.0 without a refresh; background utilization 0.60 / 0.63 / 0.61 / 0.65 | `test_perf_urgent_fgr` | met at the test's seed (not at every seed, known issues) |
+| same, fixed 2x and 4x refresh modes (tRFC2 260 ns, tRFC4 160 ns), a display read timed 1 to 4 cycles after each REF besides the random stream | 2x: 148.0 (sideband), 150.4 (port marked urgent); 4x: 124.0, 95.2; 87.2 / 77.6 / 84.8 / 77.6 without a refresh; background utilization 0.60 / 0.63 / 0.61 / 0.62 | `test_perf_urgent_fgr` | met (also at seeds 612 to 616, `--seed`, `doc/units/refresh.rst`) |
 | Q-channel wake from self-refresh to the first command: <= tXS + 16 = 160 | 156 (doorbell-cam 156) | `test_perf_wake` | met |
 | (write buffer) forward-hit read, AR FIFO to R FIFO: <= 12 (read budget with the buffer's forward latency) | 11 (camera-soc) | `test_wbuf_perf` | met |
 
@@ -215,19 +215,19 @@ by write-queue hits below the drain watermark. Reads alone on one doorbell-cam p
 6.6 bytes per cycle, near the port's ROB cap of 8 lines over the read latency, which bounds the
 copy's read half.
 
-Verification figures (from the `.ci/run` of 2026-12-19, commit 6c40c33, in a fresh clone of
-main with an empty HOME, on this 8-core machine with the layout runs paused, 72 min, 21:33 to
-22:45 UTC; it PASSED):
+Verification figures (from the `.ci/run` of 2026-12-20, commit c6bd3cb, in a fresh clone of
+main with an empty HOME, on this 8-core machine with the layout runs paused and one test
+writer's doorbell-cam runs beside it, 39.4 min, 02:25 to 03:04 UTC; it PASSED):
 
 | Figure | Value | Make target |
 |---|---|---|
-| Top-level suite, both configurations | 150 simulations: 147 passed, 0 failed, 3 known failures; 66 model unit tests passed (46.6 min; `test_regmap_rdl` at camera-soc alone 26 min) | `make test` |
+| Top-level suite, both configurations | 170 simulations: 167 passed, 0 failed, 3 known failures; 66 model unit tests passed (27.9 min) | `make test` |
 | Write buffer unit testbench (pyuvm) | 10 of 10 (5 per configuration) | `make test` |
-| RTL line / branch / toggle coverage, both configurations merged | 99.2 % (1,875 of 1,890) / 98.6 % (1,305 of 1,323) / 96.3 % (257,262 of 267,134; no target) | `make coverage` |
+| RTL line / branch / toggle coverage, both configurations merged | 99.2 % (1,945 of 1,960) / 98.7 % (1,310 of 1,327) / 96.6 % (288,092 of 298,190; no target) | `make coverage` |
 | Test plan cover points | 104 of 104 bins hit (`fl.refresh.postponed` 0 to 8 included) | `make coverage` |
-| Formal proofs (arbiters, FIFOs, credit counter, ROB free list, Q-channel state machine, read admission) | 43 tasks, all complete proofs (739 s, two at a time beside the suite) | `make formal` |
-| Mutation check (30 one-line faults in copies, deliberate test bugs; drawn on commit cdd7e85, a row in every unit folder) | 29 killed, 1 waived (m06), no open survivor; 1,187 s | `make mutants` |
-| `.ci/run` (lint, elab, test, coverage, formal, mutants) | PASSED, 72 min (21:33 to 22:45 UTC) | `.ci/run` |
+| Formal proofs (arbiters, FIFOs, credit counter, ROB free list, Q-channel state machine, read admission) | 43 tasks, all complete proofs (242 s, two at a time beside the suite) | `make formal` |
+| Mutation check (30 one-line faults in copies, deliberate test bugs; drawn on commit cdd7e85, a row in every unit folder) | 29 killed, 1 waived (m06), no open survivor; 861 s, three copies at a time beside the suite | `make mutants` |
+| `.ci/run` (lint, elab, test, coverage, formal, mutants) | PASSED, 39.4 min (02:25 to 03:04 UTC) | `.ci/run` |
 
 What the coverage figures count (`make coverage`, from the data of `make test`, RTL files only,
 points of one source position merged over instances and configurations): line, Verilator's line
@@ -243,10 +243,12 @@ pair run side by side on the same loaded machine from builds with and without
 camera-soc.
 
 Synthesis and layout (`doc/signoff.rst` has the details and what each run used): `make pnr`
-fails (three doorbell-cam units routed with BC hold misses, one stopped in detailed routing,
-ten not run); `make synth` was not run; the scheduler alone at camera-soc did not leave
-technology mapping in 3.5 hours. `make gls` passed on commit 593beb6 (0 of 66 control outputs
-unknown after reset; 233,330 cells) and was not run on this tree.
+fails (on commit 6d75c21 seven of 18 doorbell-cam units routed and met setup and hold at both
+corners, the others were not finished; known issues); `make synth` was not run; `make gls`
+passed on the doorbell-cam netlist of commit 6d75c21 (0 of 67 control outputs unknown after
+reset; 257,916 cells) and was not run on this tree. Clock gating, `make -C syn clock-gating`:
+91.8 % of camera-soc's flop bits and 91.5 % of doorbell-cam's behind a gate. Line storage,
+flops or macros chosen per array by area (`doc/signoff.rst`, "RAM macros and area").
 
 ## Known issues
 
@@ -286,26 +288,25 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
 
 Built but not landed, not built, or limits found:
 
-- Sign-off: `make pnr` fails. On the RTL of commit 7421e85 (with the budgets regenerated in
-  4d84d8e for the ports added since) the doorbell-cam units are being laid out two at a time
-  on a copy of that tree; routed and passing when this list was written: fl_refresh, fl_power
-  and fl_arb_admit (every net routed, no DRC violation, setup and hold met at WC and BC; hold
-  at BC +16.6 to +28.0 ps with the hold margin). An earlier run routed fl_scrub and both
-  address mappers with BC hold misses of 2.6 to 7.5 ps before that margin; those three, the
-  write buffer and the other units have no routed result on a current tree
-  (`doc/signoff.rst`). The RTL has changed since 7421e85 (scheduler, refresh, write buffer,
-  ROB, regulators, bank timers), so even the routed units need a new run. `make synth`
-  (camera-soc whole) was not run: estimated 6 hours of synthesis at the machine's load and
-  about 18 GB for placement. The scheduler alone at camera-soc went through synthesis with the
-  flow's hierarchical mode (90 minutes, 151,262 cells; the flattened mode did not leave ABC in
-  3.5 hours); its netlist timed without wires missed by 452 ps at unit inputs against the
-  camera-soc budgets (the write queue's fill-read-class flags, registered at the scheduler's
-  input since, not re-timed) and met flop to flop by +74 ps over 54 cells, which placement
-  wires would likely turn negative; the run stopped in the floorplan timing repair, so the
-  scheduler has no timing after placement. Two attempts; the miss is listed. The unit I/O
-  budgets are estimates from logic levels, and 477 camera-soc unit ports need more than a
-  cycle across both sides of their boundary in that estimate. `make gls` passed on the
-  doorbell-cam netlist of an earlier commit (593beb6) and was not run on this tree.
+- Sign-off: `make pnr` fails, after two attempts (commits 32a03c0/7421e85 and 6d75c21; in
+  `doc/signoff.rst`). On the RTL of 6d75c21 seven of the 18 doorbell-cam units routed and
+  passed (every net routed, no DRC violation, setup and hold met at WC and BC, worst hold
+  +11.9 ps at BC): fl_arb_admit, fl_refresh, fl_scrub, both address mappers, fl_arb_bw,
+  fl_wrq; fl_init stood at two router violations after 84 minutes of detailed routing (as in
+  the first attempt), fl_arb and fl_bank were in detailed routing, and the write buffer, ROB,
+  scheduler, DFI datapath, AXI port, read queue, power manager and register file were not
+  reached (about an hour each with two cores, more for the large ones). Of the seven,
+  fl_refresh has changed since. `make synth` (camera-soc whole) was not run: estimated 6 hours
+  of synthesis at the machine's load and about 18 GB for placement; the scheduler alone at
+  camera-soc went through hierarchical synthesis (90 minutes, 151,262 cells) and missed its
+  unit input budgets by 452 ps without wires (input registered since, not re-timed), with
+  +74 ps flop to flop; it has no timing after placement. The unit I/O budgets are estimates
+  from logic levels; 477 camera-soc unit ports need more than a cycle across both sides of
+  their boundary in that estimate, and the forward handshake into the read admission is
+  3040 ps through the subsystem boundary in the doorbell-cam estimate (a register there broke
+  the admission's count and was taken out, `doc/architecture.rst`). `make gls` passed on the
+  doorbell-cam netlist of 6d75c21 (0 of 67 control outputs unknown after reset, a write and
+  its read back checked; 257,916 cells, 41,261 flops); the RTL has changed since.
 - Structure: the top level is split into subsystems (`fl_ddrc_port` per port, `fl_ddrc_req`,
   `fl_ddrc_queue`, `fl_ddrc_cmd`; `doc/architecture.rst`, "Subsystems", lists every boundary
   signal, registered or combinational with its reason), but `fl_ddrc.v` is still 1,274 lines
@@ -375,19 +376,12 @@ Built but not landed, not built, or limits found:
   reserved bits.
 - Performance counters: the register map does not define a row hit or miss; the RTL counts every
   queued entry that saw its row closed as a miss.
-- `.ci/run` took 72 minutes in the `.ci/run` of 6c40c33 (which passed), against the statement of
-  work's aim of half an hour; `make test` alone took 46.6 minutes there, 26 of them for
-  `test_regmap_rdl` at camera-soc, and `make mutants` 1,187 s after it (each copy's build about 7
-  minutes). Changed since, measured in pieces on a machine shared with layout runs (load 40 to 70 on
-  8 cores), not timed as a whole `.ci/run`: the register walk runs as four simulations side by side
-  (`test_regmap_rdl`, `test_regmap_rw`, `test_regmap_pprot`, `test_regmap_unmap`: 62.6k (estimated),
-  46.6k, 60.0k and 55.8k core cycles at camera-soc, on an earlier camera-soc build of main, against
-  220.8k for the single test); `make mutants` compiles through ccache and starts beside `make test`
-  (`dv/mutants/run.py -j 1`, one copy at a time from an empty cache: 3,898 s, 29 killed, 1 waived;
-  the unmutated copy 397 s with its 23 tests, a mutant copy 42 to 234 s; 18 of the 30 faults
-  recompile 1 to 5 of 32 files, the other 12 change the model's header and recompile most; 601 of
-  992 compiles served by the cache); `make formal` runs beside the suite as before and `make
-  coverage` follows it. The longest path left is the camera-soc build (about 24 minutes in that run)
-  followed by `test_bw_regulator` at camera-soc (864 s there).
+- `.ci/run` takes 39.4 minutes (the `.ci/run` of c6bd3cb, which passed), against the statement
+  of work's aim of half an hour (72 minutes before the register walk was split into four
+  simulations and the mutant copies compiled through ccache beside the suite). Its longest
+  path is `make test` (27.9 minutes: the camera-soc build, then the longest camera-soc
+  simulations, `test_bw_regulator` 864 s in the earlier run); `make coverage` follows it. The
+  suite's simulations take about 200 minutes of processor time on 8 cores, so the aim needs
+  shorter simulations, not only a better order (not done).
 - Next-release features not built: per-bank refresh, a second channel with interleaving,
   inline ECC.
