@@ -28,8 +28,9 @@ Targets
    flow to routing and final extraction (``6_final.odb``, ``6_final.spef``), then
    ``syn/signoff_sta.tcl``: the routed database, the source SDC with the unit's budget file,
    the extracted parasitics, propagated clocks, setup and hold at WC and BC. The top-level
-   glue (the reset and Q-channel synchronizers and the unit clock gate in ``fl_ddrc.v``) is not
-   a unit and is not laid out by this target. ``PNR_UNITS=...`` runs some units; the verdict
+   glue (the reset and Q-channel synchronizers and the unit clock gate in ``fl_ddrc.v``, the
+   port synchronizers and clock gates in ``fl_ddrc_port.v``, the command side's clock gates in
+   ``fl_ddrc_cmd.v``) is not a unit and is not laid out by this target. ``PNR_UNITS=...`` runs some units; the verdict
    always covers every unit, so a unit not run fails the target.
 
 ``make netlist`` (``syn/Makefile``: ``netlist``)
@@ -532,8 +533,8 @@ Not run, and why
   only.
 - ``make gls`` passes on the RTL of 18766e6 and of 593beb6 (see above); the full ``make test``
   suite was not run on these commits (the tests each change affects were).
-- The top-level glue of ``fl_ddrc.v`` (reset and Q-channel synchronizers, unit clock gate) is
-  in no unit run.
+- The glue of ``fl_ddrc.v`` and its subsystems (reset and Q-channel synchronizers, clock
+  gates, the boundary registers) is in no unit run.
 - The budgets are estimates from generic logic levels of the flattened top level, calibrated on
   one placed unit; they were not checked against a placement of the whole design.
 - RAM macro choice: worked out by area from the LEF and Liberty figures above; no wrapper was
