@@ -425,6 +425,25 @@ test_qch_rmw             whole lines put in DRAM by a quiesce, then partial writ
                          DRAM; read back after the wake
 ======================== ==========================================================================
 
+Cases of the clock-gate enables of the register file and the power manager (register file unit
+page and power manager page, "Clock gating"): each case depends on a term of a gate enable that
+no other test needs. Both configurations, bound checkers on, cycle and progress watchdogs.
+
+======================== ==========================================================================
+Test                     Feature
+======================== ==========================================================================
+test_map_apply_next      CTRL.map_apply written as the APB access right after the last shadow
+                         write, refresh and ZQ off, write watermarks 1/0 (idle controller): one
+                         shadow register made illegal (fields overlapping in MAP0, XOR bits
+                         outside the row field in MAP1_SH, MAP_LIMIT not 4 KiB granular, row
+                         width 0 in MAP2, column width 3 in MAP2_SH) refused (IRQ_RAW.map_err,
+                         STATUS.map_err, active set unchanged), the legal value written back
+                         and applied next taken; two legal maps completed by their last write
+                         from an illegal set in between, applied next: taken, active registers,
+                         lines at the DRAM location of the address map model, read back. The
+                         legality rule is the register map's, written in the test
+======================== ==========================================================================
+
 Measurements
 ~~~~~~~~~~~~
 

@@ -141,6 +141,9 @@ TESTS = [
     ("test_qch_rmw", 681, CONFIGS),
     # Write buffer: write-in while the drain runs at the full WR rate (RAM bank figures).
     ("test_wbuf_stream", 651, CONFIGS),
+    # Clock-gate enables of the register file and the power manager: an address-map apply as
+    # the very next APB access.
+    ("test_map_apply_next", 691, CONFIGS),
 ]
 # The statement of work's performance measurements (make bench).
 BENCH = ["test_latency", "test_wbuf_perf", "test_bandwidth", "test_perf_seq",
