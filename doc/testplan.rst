@@ -442,6 +442,13 @@ test_map_apply_next      CTRL.map_apply written as the APB access right after th
                          from an illegal set in between, applied next: taken, active registers,
                          lines at the DRAM location of the address map model, read back. The
                          legality rule is the register map's, written in the test
+test_freq_apply_list     three lists told apart (FSP_SEQ0: MR2, MR4; FSP_SEQ1: MR6; APPLY_SEQ:
+                         MR1, MR2, WAIT), both timing sets the same: change 0 -> 1 (per rank after
+                         SRX the FSP_SEQ1 MRS then ZQCL); a self-refresh exit with nothing applied
+                         (no MRS or ZQCL until the next SRE); CTRL.timing_apply in self-refresh
+                         with set 1 active (after SRX exactly the APPLY_SEQ MRS, then neither MRS
+                         nor ZQCL); change 1 -> 0 (FSP_SEQ0 then ZQCL); the apply again with set 0
+                         active; random traffic between the steps
 ======================== ==========================================================================
 
 Measurements
