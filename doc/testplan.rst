@@ -449,6 +449,13 @@ test_freq_apply_list     three lists told apart (FSP_SEQ0: MR2, MR4; FSP_SEQ1: M
                          with set 1 active (after SRX exactly the APPLY_SEQ MRS, then neither MRS
                          nor ZQCL); change 1 -> 0 (FSP_SEQ0 then ZQCL); the apply again with set 0
                          active; random traffic between the steps
+test_idle_saturate       CTRL.pd_en and sr_en, pd_idle 600, sr_idle 2400: PDE and SRE of each rank
+                         pd_idle and sr_idle after its last column command (bounds -8 .. +1200);
+                         then 2^24 + 4096 idle cycles in self-refresh (every 24-bit idle counter
+                         saturated; ports quiesced by their Q-channels and their clocks stopped,
+                         core clock from cocotb's GPI clock; no SRX meanwhile); traffic again and
+                         the same PDE and SRE bounds (the counters restarted). About half an
+                         hour of simulation at doorbell-cam (figures idle_sat_*)
 ======================== ==========================================================================
 
 Measurements

@@ -142,9 +142,12 @@ TESTS = [
     # Write buffer: write-in while the drain runs at the full WR rate (RAM bank figures).
     ("test_wbuf_stream", 651, CONFIGS),
     # Clock-gate enables of the register file and the power manager: an address-map apply as
-    # the very next APB access, the mode-register lists after a frequency change.
+    # the very next APB access, the mode-register lists after a frequency change, an idle
+    # counter that saturates (2^24 idle cycles: about half an hour at doorbell-cam) and
+    # restarts.
     ("test_map_apply_next", 691, CONFIGS),
     ("test_freq_apply_list", 701, CONFIGS),
+    ("test_idle_saturate", 711, CONFIGS),
 ]
 # The statement of work's performance measurements (make bench).
 BENCH = ["test_latency", "test_wbuf_perf", "test_bandwidth", "test_perf_seq",
