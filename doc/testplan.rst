@@ -607,6 +607,12 @@ shared 8-core machine at a load of 30 to 57:
   configuration, with the forward poison check (fwd_uerr exactly on the words from an
   uncorrectable fill not wholly overwritten; at least three poisoned forwards required in
   test_wbuf_rmw).
+- Clock-gate enable tests on the RTL of commit 179f324, doorbell-cam only
+  (``dv/run.py -c doorbell_cam -t <test> -j 1 --no-model-tests``, load 7 to 10):
+  test_map_apply_next and test_freq_apply_list pass (2.9 s and 10.8 s); test_idle_saturate
+  passes in 1,886 s (PDE 603 and SRE 2,406 cycles after the last column command, before and
+  after saturation; figures idle_sat_*). None of the three was run at camera-soc, where
+  test_idle_saturate's 2^24 idle cycles were not timed.
 
 Planted faults (copies in build/, ``dv/run.py --replace``), each failing as intended:
 
@@ -687,7 +693,24 @@ command's phase when both issue             (the DFI command unit dropped the   
 fl_dfi_cmd: the row command's chip select   fl_dfi_chk s_row_col_phase (two     test_random
 also low on the phase of a column command   chip selects low with a RD or WR;   (camera-soc)
 of the same cycle                           test_smoke passes)
+fl_regs: acc_wake without the answer cycle  illegal shadow sets applied as the  test_map_apply_next
+(``reg_valid`` only, no ``rsp_valid_reg``)  next access taken, legal ones       (doorbell-cam)
+                                            refused (stale map check)
+fl_power_freq: gate enable without the      a timing apply in self-refresh      test_freq_apply_list
+mode-register-list flag (``list_reg``)      after a change gets the FSP_SEQ     (doorbell-cam)
+                                            list and a ZQCL, not APPLY_SEQ (a
+                                            self-refresh exit alone runs no
+                                            list, as without the fault)
+fl_power_rank: idle counter gate enable     after 2^24 idle cycles and traffic: test_idle_saturate
+without its restart condition (``rst ||     SRE 47 cycles after the last column (doorbell-cam)
+idle_reg != IDLE_MAX``)                     command (sr_idle 2400), no PDE
+                                            (steps before saturation pass)
 =========================================== =================================== ==============
+
+The three clock-gate enable faults (rows ``fl_regs: acc_wake`` to ``fl_power_rank``) were
+applied by ``dv/run.py --replace``, one build each, at doorbell-cam on the RTL of commit
+179f324; test_idle_saturate took 2,102 s there (2^24 idle cycles at about 8,000 cycles a second,
+load 7 to 10). Only the fault each test was written for was run against it.
 
 How the faults of the rows from ``fl_wbuf_data: forward answer`` on were applied: the first
 five by ``dv/run.py --replace`` (one build each); the others in one copy of the tree in
