@@ -3,6 +3,7 @@
 #   make test      top-level suite and the write buffer's unit tests, both configurations
 #   make elab      Yosys reads the design: no latch, loop, undriven or multiply driven net
 #   make bench     performance measurements, both configurations, one table
+#   make test-long the tests too long for make test (dv/run.py LONG), not run by .ci/run
 #   make synth     camera-soc through Yosys (slang) and OpenROAD placement, timed with
 #                  placement wires on ASAP7
 #   make pnr       doorbell-cam unit by unit through the OpenROAD flow to routing, sign-off
@@ -32,7 +33,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-regs elab test bench synth \
-	formal venv clean mutants pnr gls
+	formal venv clean mutants pnr gls test-long
 .PHONY: coverage coverage-run regs
 
 all: lint elab test
@@ -121,6 +122,10 @@ test: venv
 
 bench: venv
 	$(VPY) dv/run.py --configs camera_soc doorbell_cam --bench
+
+# Tests too long for the per-landing suite (dv/run.py LONG; not run by .ci/run).
+test-long: venv
+	$(VPY) dv/run.py --configs camera_soc doorbell_cam --long --build-root $(BUILD)/sim-long
 
 synth:
 	$(MAKE) -C syn synth

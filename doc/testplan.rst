@@ -611,8 +611,11 @@ shared 8-core machine at a load of 30 to 57:
   (``dv/run.py -c doorbell_cam -t <test> -j 1 --no-model-tests``, load 7 to 10):
   test_map_apply_next and test_freq_apply_list pass (2.9 s and 10.8 s); test_idle_saturate
   passes in 1,886 s (PDE 603 and SRE 2,406 cycles after the last column command, before and
-  after saturation; figures idle_sat_*). None of the three was run at camera-soc, where
-  test_idle_saturate's 2^24 idle cycles were not timed.
+  after saturation; figures idle_sat_*). test_idle_saturate is in ``dv/run.py``'s LONG list,
+  run by ``make test-long`` at doorbell-cam only (the idle counters are the same RTL in both
+  configurations), not by ``make test`` or ``.ci/run``; it was not run at camera-soc.
+  test_map_apply_next and test_freq_apply_list are in the suite; at camera-soc they were run
+  once outside ``.ci/run`` (below the README's verification figures).
 
 Planted faults (copies in build/, ``dv/run.py --replace``), each failing as intended:
 

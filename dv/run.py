@@ -147,8 +147,11 @@ TESTS = [
     # restarts.
     ("test_map_apply_next", 691, CONFIGS),
     ("test_freq_apply_list", 701, CONFIGS),
-    ("test_idle_saturate", 711, CONFIGS),
 ]
+# Tests too long for the per-landing suite, run by make test-long (not by .ci/run): the power
+# manager's idle counters saturated (2^24 idle cycles in self-refresh, about 31 minutes at
+# doorbell-cam; the counters are the same RTL in both configurations).
+LONG = [("test_idle_saturate", 711, ["doorbell-cam"])]
 # The statement of work's performance measurements (make bench).
 BENCH = ["test_latency", "test_wbuf_perf", "test_bandwidth", "test_perf_seq",
          "test_perf_adaptive", "test_perf_urgent", "test_perf_urgent_fgr", "test_perf_wake",
@@ -548,6 +551,8 @@ def main():
     ap.add_argument("--write-seconds", metavar="FILE", default="",
                     help="write each simulation's wall-clock seconds of this run to FILE "
                          "(the start order of later runs is read from dv/sim_seconds.tsv)")
+    ap.add_argument("--long", action="store_true",
+                    help="only the tests too long for the suite (LONG list)")
     ap.add_argument("--bench", action="store_true",
                     help="only the performance measurements (BENCH list)")
     ap.add_argument("--build-root", default=os.path.join(REPO, "build/sim"),
@@ -570,7 +575,9 @@ def main():
     wanted = [t for t in args.tests.split(",") if t]
     if args.bench and not wanted:
         wanted = list(BENCH)
-    listed = [x[0] for x in TESTS]
+    if args.long and not wanted:
+        wanted = [x[0] for x in LONG]
+    listed = [x[0] for x in TESTS + LONG]
     unknown = [t for t in wanted if t not in listed and
                not os.path.exists(os.path.join(REPO, "dv", "tests", t + ".py"))]
     if unknown:
@@ -590,8 +597,8 @@ def main():
         model_done = model_tests()
     jobs = []
     for c in configs:
-        for t, s, cf in TESTS + extra_tests:
-            if c in cf and (not wanted or t in wanted):
+        for t, s, cf in TESTS + LONG + extra_tests:
+            if c in cf and (t in wanted if wanted else (t, s, cf) not in LONG):
                 jobs.append((c, t, args.seed if args.seed is not None else s))
     results = run_jobs(jobs, configs, args)
     if model_done is not None:

@@ -295,9 +295,11 @@ pass at doorbell-cam and camera-soc; test_perf_wake measures a worst wake of 156
 against its bound of 160 (tXS + 16) in both, as before. A fault planted in a copy at
 doorbell-cam, the frequency sequencer's gate without list (list stays high after a change, so
 the post-apply list stays the FSP_SEQ list), passes test_freq_smoke, test_apply_seq and
-test_timing_apply: no test runs a self-refresh exit or a CTRL.timing_apply after a completed
-frequency change and checks the mode-register writes. The idle counter's gate only matters
-after 2^24 idle cycles, which no test reaches.
+test_timing_apply, none of which runs a self-refresh exit or a CTRL.timing_apply after a
+completed frequency change. test_freq_apply_list, written for it, does and fails on that fault
+(the FSP_SEQ1 list after the apply). The idle counter's gate only matters after 2^24 idle
+cycles: test_idle_saturate reaches them (``make test-long``, doorbell-cam, 31 minutes) and
+fails on a gate enable without the counter's restart (``doc/testplan.rst``).
 
 Latency
 -------

@@ -158,9 +158,11 @@ test_perf_wake, test_ecc_log, test_timing_apply, test_apply_seq, test_freq_smoke
 test_mut_quiesce_cg, test_mut_irq, test_init_errors) pass at doorbell-cam and camera-soc with
 the gates in. Planted in a copy at doorbell-cam: ecc_clk without ecc_ev_cerr fails
 test_ecc_log (CE log empty); acc_wake without the answer cycle fails test_ecc_log (the
-injection arm stays high, a second write carries wrong check bits), the other fourteen pass. No
-test writes an illegal address-map shadow value and applies it in the very next access, the
-case that the answer-cycle term covers for ``map_bad_reg``.
+injection arm stays high, a second write carries wrong check bits), the other fourteen pass.
+test_map_apply_next (written for it from the register map) writes an illegal address-map
+shadow value and applies it in the very next access, the case that the answer-cycle term
+covers for ``map_bad_reg``: it passes on the design and fails on that fault (illegal maps
+applied, legal ones refused; ``doc/testplan.rst``).
 
 The split of ``fl_regs`` into these blocks was compared with the earlier single file by eqy
 (doorbell-cam parameters, ``synth -flatten -nofsm``, SymbiYosys depth 2): it did not complete.

@@ -42,6 +42,7 @@ packages it needs.
 ```
 make test     # the test suite, both configurations (self-checking, assertions on, coverage)
 make bench    # the performance measurements, both configurations
+make test-long  # tests too long for make test (not run by .ci/run)
 ```
 
 `.ci/run` runs `make lint` (Verilator -Wall and slang on both configurations, Verible format,
@@ -217,7 +218,9 @@ copy's read half.
 
 Verification figures (from the `.ci/run` of 2026-12-20, commit c6bd3cb, in a fresh clone of
 main with an empty HOME, on this 8-core machine with the layout runs paused and one test
-writer's doorbell-cam runs beside it, 39.4 min, 02:25 to 03:04 UTC; it PASSED):
+writer's doorbell-cam runs beside it, 39.4 min, 02:25 to 03:04 UTC; it PASSED; two tests
+added to the suite after it, `test_map_apply_next` and `test_freq_apply_list`, passed in both
+configurations with `dv/run.py -t` on the same RTL, not in a `.ci/run`):
 
 | Figure | Value | Make target |
 |---|---|---|
@@ -316,11 +319,11 @@ Built but not landed, not built, or limits found:
   proof (eqy did not finish); the scheduler's split was proved equivalent by eqy at doorbell-cam
   (530 of 530 partitions, `abc pdr`) and not at camera-soc (156 of 994 when stopped).
 - Clock gating: the Q-channel state machines and the interrupt block run on the free clock;
-  `test_en` forces every gate open, there is no scan chain. A planted fault in the frequency
-  sequencer's gate enable (the mode-register list flag left out) was caught by no test
-  (`doc/units/power.rst`); tests not written yet: an illegal map shadow value followed at once
-  by CTRL.map_apply, a timing apply after a completed frequency change, an idle counter
-  restarting after saturation.
+  `test_en` forces every gate open, there is no scan chain. Planted faults in three gate
+  enables are each caught by a test written for them (`test_map_apply_next`,
+  `test_freq_apply_list`, `test_idle_saturate`); `test_idle_saturate` (2^24 idle cycles, 31
+  minutes at doorbell-cam) runs in `make test-long`, not in `make test` or `.ci/run`, and was
+  not run at camera-soc.
 - Write buffer: the landing RAM was not measured against a copy without it (fills would be
   lost there); the second bank is measured (`doc/units/wbuf.rst`). The DFI write queue keeps 6
   ECC-encoded lines (about 2,100 flops at doorbell-cam, 3,900 at camera-soc) where a write
