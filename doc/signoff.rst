@@ -335,22 +335,27 @@ the RTL of commit 56b78ac (the sign-off scripts changed after it, the RTL did no
    fl_addr_map (write)              1,733   344     +716.6     +942.9     +49.7    +15.7    30
    fl_arb_bw                        1,819   145     +396.2     +518.3     +63.2    +13.0    17
    fl_wrq                           2,981   401     +487.7     +561.2     +66.1    +11.9    67
+   fl_arb                           2,646   471     +247.8     +699.6     +31.4    +13.4    118
    ================================ ======= ======= ========== ========== ======== ======== ====
 
    The write-side address mapper first stopped in clock tree synthesis: its hold repair (345
    endpoints, nearly all registered payload outputs of a unit whose own clock tree is short)
    reached the resizer's cap of 20 % inserted buffers (RSZ-0060); it passed with the cap
    raised for that run (``syn/unit/doorbell_cam_fl_addr_map__u_map_wr.mk``, 690 hold
-   buffers). In detailed routing when this entry was written: ``fl_init`` (two router
-   violations left after 84 minutes of detailed routing; the run of 7421e85 stopped at the
-   same point), ``fl_arb`` and ``fl_bank``. Not reached: ``fl_rdq``, ``fl_axi_port``,
+   buffers). Routed and failing: ``fl_init`` (3,058 cells, 153 flops), two router DRC
+   violations left at the end of detailed routing (179 minutes of flow), timing met (setup
+   +748.1 WC, hold +12.4 BC); the run of 7421e85 stopped with the same two violations (not
+   analysed). In detailed routing when this entry was written: ``fl_bank``; ``fl_rdq`` and
+   ``fl_power`` had started and were stopped (the machine was needed for the ``.ci/run``;
+   ``fl_power``'s RTL has changed since). Not reached: ``fl_axi_port``,
    ``fl_dfi``, ``fl_rob``, ``fl_power``, ``fl_regs``, ``fl_sched``, ``fl_wbuf``. Since 6d75c21
    the RTL of ``fl_refresh``, ``fl_power``, ``fl_regs``, ``fl_sched`` (split into submodules,
    proved equivalent at doorbell-cam), ``fl_rob`` (line RAM in four fakeregfile_64x64
    macros), ``fl_axi_port`` and the top level changed; the RTL and budgets of
-   ``fl_arb_admit``, ``fl_scrub``, both address mappers, ``fl_arb_bw`` and ``fl_wrq`` did not,
-   so their results hold for the current tree. The target fails: 11 of 18 units without a
-   routed result.
+   ``fl_arb_admit``, ``fl_scrub``, both address mappers, ``fl_arb_bw``, ``fl_wrq``, ``fl_init``
+   and ``fl_arb`` did not (budget files the same but for the instance path in their header),
+   so their results hold for the current tree. The target fails: ``fl_init``'s two DRC
+   violations and 9 of 18 units without a routed result.
 
 ``make pnr`` on the RTL of commit 7421e85 (doorbell-cam, the budgets of commit 4d84d8e,
 NUM_CORES=2, two unit lists run side by side from a copy of that commit; started 18:34 UTC,

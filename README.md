@@ -246,8 +246,8 @@ pair run side by side on the same loaded machine from builds with and without
 camera-soc.
 
 Synthesis and layout (`doc/signoff.rst` has the details and what each run used): `make pnr`
-fails (on commit 6d75c21 seven of 18 doorbell-cam units routed and met setup and hold at both
-corners, the others were not finished; known issues); `make synth` was not run; `make gls`
+fails (on commit 6d75c21 eight of 18 doorbell-cam units routed and met setup and hold at both
+corners, fl_init kept two router DRC violations, the others were not finished; known issues); `make synth` was not run; `make gls`
 passed on the doorbell-cam netlist of commit 6d75c21 (0 of 67 control outputs unknown after
 reset; 257,916 cells) and was not run on this tree. Clock gating, `make -C syn clock-gating`:
 91.8 % of camera-soc's flop bits and 91.5 % of doorbell-cam's behind a gate. Line storage,
@@ -292,13 +292,13 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
 Built but not landed, not built, or limits found:
 
 - Sign-off: `make pnr` fails, after two attempts (commits 32a03c0/7421e85 and 6d75c21; in
-  `doc/signoff.rst`). On the RTL of 6d75c21 seven of the 18 doorbell-cam units routed and
+  `doc/signoff.rst`). On the RTL of 6d75c21 eight of the 18 doorbell-cam units routed and
   passed (every net routed, no DRC violation, setup and hold met at WC and BC, worst hold
   +11.9 ps at BC): fl_arb_admit, fl_refresh, fl_scrub, both address mappers, fl_arb_bw,
-  fl_wrq; fl_init stood at two router violations after 84 minutes of detailed routing (as in
-  the first attempt), fl_arb and fl_bank were in detailed routing, and the write buffer, ROB,
+  fl_wrq, fl_arb; fl_init routed with two router DRC violations left (as in the first
+  attempt; timing met), fl_bank was in detailed routing, and the write buffer, ROB,
   scheduler, DFI datapath, AXI port, read queue, power manager and register file were not
-  reached (about an hour each with two cores, more for the large ones). Of the seven,
+  finished (about an hour each with two cores, more for the large ones). Of the eight,
   fl_refresh has changed since. `make synth` (camera-soc whole) was not run: estimated 6 hours
   of synthesis at the machine's load and about 18 GB for placement; the scheduler alone at
   camera-soc went through hierarchical synthesis (90 minutes, 151,262 cells) and missed its
