@@ -345,8 +345,8 @@ the RTL of commit 56b78ac (the sign-off scripts changed after it, the RTL did no
    buffers). Routed and failing: ``fl_init`` (3,058 cells, 153 flops), two router DRC
    violations left at the end of detailed routing (179 minutes of flow), timing met (setup
    +748.1 WC, hold +12.4 BC); the run of 7421e85 stopped with the same two violations (not
-   analysed). In detailed routing when this entry was written: ``fl_bank``; ``fl_rdq`` and
-   ``fl_power`` had started and were stopped (the machine was needed for the ``.ci/run``;
+   analysed). ``fl_bank`` was stopped in detailed routing (3,517 violations in its first pass at 03:47
+   UTC); ``fl_rdq`` and ``fl_power`` had started and were stopped (the machine was needed for the ``.ci/run``;
    ``fl_power``'s RTL has changed since). Not reached: ``fl_axi_port``,
    ``fl_dfi``, ``fl_rob``, ``fl_power``, ``fl_regs``, ``fl_sched``, ``fl_wbuf``. Since 6d75c21
    the RTL of ``fl_refresh``, ``fl_power``, ``fl_regs``, ``fl_sched`` (split into submodules,

@@ -296,7 +296,7 @@ Built but not landed, not built, or limits found:
   passed (every net routed, no DRC violation, setup and hold met at WC and BC, worst hold
   +11.9 ps at BC): fl_arb_admit, fl_refresh, fl_scrub, both address mappers, fl_arb_bw,
   fl_wrq, fl_arb; fl_init routed with two router DRC violations left (as in the first
-  attempt; timing met), fl_bank was in detailed routing, and the write buffer, ROB,
+  attempt; timing met), fl_bank was stopped in detailed routing, and the write buffer, ROB,
   scheduler, DFI datapath, AXI port, read queue, power manager and register file were not
   finished (about an hour each with two cores, more for the large ones). Of the eight,
   fl_refresh has changed since. `make synth` (camera-soc whole) was not run: estimated 6 hours
