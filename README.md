@@ -218,9 +218,11 @@ copy's read half.
 
 Verification figures (from the `.ci/run` of 2026-12-20, commit c6bd3cb, in a fresh clone of
 main with an empty HOME, on this 8-core machine with the layout runs paused and one test
-writer's doorbell-cam runs beside it, 39.4 min, 02:25 to 03:04 UTC; it PASSED; two tests
-added to the suite after it, `test_map_apply_next` and `test_freq_apply_list`, passed in both
-configurations with `dv/run.py -t` on the same RTL, not in a `.ci/run`):
+writer's doorbell-cam runs beside it, 39.4 min, 02:25 to 03:04 UTC; it PASSED. The `.ci/run`
+of commit 15cf18b, the same RTL with `test_map_apply_next` and `test_freq_apply_list` added to
+the suite, PASSED too: 43.2 min (03:18 to 04:01 UTC, one layout run beside it for the first
+29 minutes), 171 passed, 0 failed, 3 known failures, coverage 99.2 % / 98.7 %, 104 of 104
+bins, 43 proofs, 29 mutants killed and m06 waived):
 
 | Figure | Value | Make target |
 |---|---|---|
