@@ -577,6 +577,7 @@ def main():
         wanted = list(BENCH)
     if args.long and not wanted:
         wanted = [x[0] for x in LONG]
+    long_names = {x[0] for x in LONG}
     listed = [x[0] for x in TESTS + LONG]
     unknown = [t for t in wanted if t not in listed and
                not os.path.exists(os.path.join(REPO, "dv", "tests", t + ".py"))]
@@ -598,7 +599,7 @@ def main():
     jobs = []
     for c in configs:
         for t, s, cf in TESTS + LONG + extra_tests:
-            if c in cf and (t in wanted if wanted else (t, s, cf) not in LONG):
+            if c in cf and (t in wanted if wanted else t not in long_names):
                 jobs.append((c, t, args.seed if args.seed is not None else s))
     results = run_jobs(jobs, configs, args)
     if model_done is not None:
