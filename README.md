@@ -330,7 +330,10 @@ Built but not landed, not built, or limits found:
   lost there); the second bank is measured (`doc/units/wbuf.rst`). The DFI write queue keeps 6
   ECC-encoded lines (about 2,100 flops at doorbell-cam, 3,900 at camera-soc) where a write
   buffer read timed to the write latency would need none (not built). In in-order mode a fill
-  RD is still served with the writes.
+  RD is still served with the writes. The ROB forward FIFO went from 8 to 6 lines on the write
+  buffer's two-cycle forward latency; a planted copy with one cycle assumed (5 lines) passed
+  test_race_drain, test_wbuf_perf, test_fill_wait and test_random at doorbell-cam, so no
+  top-level test checks that sizing (the forward credit never falls in them).
 - Single-beat writes at doorbell-cam run at one per 2.0 core cycles: the 4 outstanding writes
   of a port against the AW-to-B round trip (20 ns per 4 bursts, measured per stage in
   `doc/units/axi_port.rst`); shortening it needs the AW and W pop in one cycle or fewer
