@@ -17,9 +17,11 @@ the last line is 'N passed, N failed'.
 import argparse
 import concurrent.futures
 import glob
+import gzip
 import json
 import os
 import re
+import shutil
 import subprocess
 import sys
 import textwrap
@@ -303,7 +305,8 @@ def run_one(name, test, seed, args):
     tdir = os.path.join(bdir, "run", test)
     os.makedirs(tdir, exist_ok=True)
     res = os.path.join(tdir, "results.xml")
-    for f in (res, os.path.join(tdir, "coverage.json"), os.path.join(tdir, "fl_metrics.txt")):
+    for f in (res, os.path.join(tdir, "coverage.json"), os.path.join(tdir, "fl_metrics.txt"),
+              os.path.join(tdir, "coverage.dat"), os.path.join(tdir, "coverage.dat.gz")):
         if os.path.exists(f):
             os.remove(f)
     env = {"FL_CFG": cfg_dir(name), "FL_SEED": str(seed), "PYTHONPATH": REPO,
@@ -323,6 +326,13 @@ def run_one(name, test, seed, args):
     except Exception as e:  # the runner raises on some failures; results.xml decides
         note = f"runner: {type(e).__name__}"
     dt = time.time() - t0
+    cov = os.path.join(tdir, "coverage.dat")
+    if os.path.exists(cov):
+        # Compressed at once (about 40 MB to 1.5 MB at camera-soc): the suite's raw coverage
+        # data would fill several GB. dv/coverage/report.py reads the compressed files.
+        with open(cov, "rb") as fi, gzip.open(cov + ".gz", "wb", compresslevel=1) as fo:
+            shutil.copyfileobj(fi, fo, 1 << 20)
+        os.remove(cov)
     if not os.path.exists(res):
         return name, test, seed, False, dt, (note + " no results.xml").strip()
     try:

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Code and functional coverage report of a `dv/run.py --coverage` run.
 
-Merges every test's Verilator coverage.dat of both configurations (verilator_coverage),
+Merges every test's Verilator coverage data of both configurations (coverage.dat.gz, as
+dv/run.py leaves it; verilator_coverage reads each through a pipe),
 counts line, branch and toggle points apart (--filter-type), keeps the RTL files only (lcov
 --extract),
 drops the points listed in dv/coverage/exclusions.txt, prints lcov's figures, the 20
@@ -24,6 +25,7 @@ import os
 import re
 import subprocess
 import sys
+import tempfile
 
 REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "../.."))
 sys.path.insert(0, REPO)
@@ -40,6 +42,32 @@ def sh(*cmd):
     if p.returncode != 0:
         sys.exit(f"failed: {' '.join(cmd)}\n{p.stdout}{p.stderr}")
     return p.stdout
+
+
+def merge_compressed(dst, paths):
+    """verilator_coverage --write dst over the compressed files: each is read through a named
+    pipe fed by gzip, so the raw data (about 40 MB a test) never lands on disk."""
+    with tempfile.TemporaryDirectory(prefix="flcov") as tmp:
+        pipes, feeders = [], []
+        for i, p in enumerate(paths):
+            fifo = os.path.join(tmp, f"{i}.dat")
+            os.mkfifo(fifo)
+            pipes.append(fifo)
+            feeders.append(subprocess.Popen(["sh", "-c", 'exec gzip -dc "$0" > "$1"', p, fifo]))
+        r = subprocess.run(["verilator_coverage", "--write", dst] + pipes,
+                           capture_output=True, text=True)
+        bad = []
+        for p, f in zip(paths, feeders):
+            try:
+                if f.wait(timeout=60) != 0:
+                    bad.append(p)
+            except subprocess.TimeoutExpired:  # a pipe that was never opened
+                f.kill()
+                f.wait()
+                bad.append(p)
+        if r.returncode != 0 or bad:
+            sys.exit(f"failed: verilator_coverage --write {dst} ({len(paths)} files)\n"
+                     f"{r.stdout}{r.stderr}" + "".join(f"not read: {p}\n" for p in bad))
 
 
 def normalize(src, dst):
@@ -167,17 +195,19 @@ def main():
     for c in configs:
         for t, _, cfs in TESTS:
             if c in cfs:
-                p = os.path.join(root, cfg_dir(c), "run", t, "coverage.dat")
+                p = os.path.join(root, cfg_dir(c), "run", t, "coverage.dat.gz")
                 if os.path.exists(p):
                     dats.append(p)
                 else:
                     errors.append(f"no coverage data: {c} {t}")
     if not dats:
         sys.exit("no coverage data at all under " + root)
-    sh("verilator_coverage", "--write", os.path.join(out, "tests.dat"), *dats)
+    merge_compressed(os.path.join(out, "tests.dat"), dats)
     normalize(os.path.join(out, "tests.dat"), os.path.join(out, "norm.dat"))
     sh("verilator_coverage", "--write", os.path.join(out, "merged.dat"),
        os.path.join(out, "norm.dat"))
+    for f in ("tests.dat", "norm.dat"):
+        os.remove(os.path.join(out, f))
 
     excl, bad = read_exclusions(args.exclusions)
     errors += bad

@@ -156,8 +156,15 @@ def one(job):
 
     # The unmutated copy runs every test of its configuration's rows: several at once (each
     # simulation is its own process and its own folder; the thread only waits on it).
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, job.get("sim_jobs", 1))) as ex:
-        list(ex.map(sim, sims))
+    try:
+        with concurrent.futures.ThreadPoolExecutor(
+                max_workers=max(1, job.get("sim_jobs", 1))) as ex:
+            list(ex.map(sim, sims))
+    finally:
+        # The copy's build (about 200 MB) is not read again: the verdicts are printed above
+        # and the compiler cache keeps the object files. Thirty copies would otherwise hold
+        # about 6 GB at the end of the run.
+        shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
 
 
 def formal(dest, spec_t, out):
