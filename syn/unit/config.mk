@@ -14,6 +14,9 @@ export PLACE_DENSITY       = 0.55
 # Pin placement one track apart instead of the default two: units with wide buses (the port
 # arbiter has about 1,500 pins) have more pins than a 40 % core offers at two tracks.
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+# The clock pin alone, 1 um from any other pin (syn/unit/clock_pin.tcl): at one track from its
+# neighbours the clock net's spacing rule was broken at the pin (fl_init, fl_refresh).
+export PRE_IO_PLACEMENT_TCL = $(FL_ROOT)/syn/unit/clock_pin.tcl
 # Settings of one run only (syn/unit/<run name>.mk, where a unit needs its own), each with its
 # reason in that file.
 -include $(FL_ROOT)/syn/unit/$(FL_UNIT_NAME).mk
