@@ -186,7 +186,8 @@ KNOWN_FAIL = {
 TEST_PLUSARGS = {"test_qch_reset_rule": ["+fl_qch_reset_rule"]}
 MODEL_TESTS = ["dv/tests/test_model_ddr4.py", "dv/tests/test_model_secded.py",
                "dv/tests/test_model_ref.py", "dv/tests/test_model_fgr.py",
-               "dv/tests/test_model_freq.py", "dv/tests/test_model_bw.py"]
+               "dv/tests/test_model_freq.py", "dv/tests/test_model_bw.py",
+               "dv/tests/test_grant_monitor_drain.py"]
 
 
 def read_f(path, incdirs, missing):

@@ -113,12 +113,16 @@ class FlGrantMonitor(uvm_component):
         """The port was reset. doc/units/axi_port.rst, "Port reset": the core side completes the
         work it had already taken (the read burst being split is split to its end, the write
         line in the offer register is granted), and drops the rest. Which bursts the core had
-        taken is not visible here, so the pieces still waiting move to a drain queue, all IDs
-        in issue order: a grant of the port that is the next piece of that queue is accepted (a
-        write so granted is written to DRAM and goes to the reference model), until the first
-        grant of a burst issued after the reset, which ends the drain; a grant matching neither
-        is an error. The core side completes the oldest burst it had taken; a port that lets a
-        younger burst of another ID pass one still being split needs a drain per ID here."""
+        taken is not visible here, so the pieces still waiting move to a drain queue (issue
+        order). The drain is matched per ID, as AMBA AXI4 orders transactions ("Transaction
+        ordering"): a grant of the port is accepted when it is the next piece of the oldest
+        drained burst of its ID (a read: of its ARID; a write, whose grant carries no AWID: of
+        the ID whose oldest drained burst has that line next, the oldest such burst first), so
+        drained bursts of different IDs may complete in any order (an urgent read overtaking an
+        older read of another ID), while a drained burst granted ahead of an older drained
+        burst of its own ID is an error. A write so granted is written to DRAM and goes to the
+        reference model. The first grant of a burst issued after the reset ends the drain; a
+        grant matching neither is an error."""
         for k in "RW":
             drain = self.drain[(port, k)]
             left_over = [e for q in self.pend[(port, k)].values() for e in q]
@@ -218,11 +222,31 @@ class FlGrantMonitor(uvm_component):
 
     def _ambiguous(self, port, la, rid):
         drain = self.drain[(port, "R")]
-        while drain and not drain[0][1]:
-            drain.popleft()
         q = self.pend[(port, "R")].get(rid)
-        return bool(drain and q and drain[0][0].id == rid and la == drain[0][1][0][0] and
-                    la == q[0][1][0][0])
+        return bool(q and la == q[0][1][0][0] and self._drain_pick(drain, la, rid) is not None)
+
+    @staticmethod
+    def _drain_heads(drain):
+        """{ID: index in drain of the oldest drained burst of that ID with pieces left}; drained
+        bursts with nothing left are removed."""
+        for n in [n for n, (_, left) in enumerate(drain) if not left][::-1]:
+            del drain[n]
+        heads = {}
+        for n, (b, _) in enumerate(drain):
+            heads.setdefault(b.id, n)
+        return heads
+
+    def _drain_pick(self, drain, la, rid):
+        """Index in drain of the burst whose next piece a grant of line la takes (a read: of
+        ARID rid; a write: rid None, any ID), or None. Only the oldest drained burst of each ID
+        may take a grant (per-ID order); among IDs, the oldest such burst first."""
+        heads = self._drain_heads(drain)
+        cand = [heads[rid]] if rid is not None and rid in heads else \
+            ([] if rid is not None else sorted(heads.values()))
+        for n in cand:
+            if drain[n][1][0][0] == la:
+                return n
+        return None
 
     def _snapshot(self, port):
         drain = self.drain[(port, "R")]
@@ -247,12 +271,15 @@ class FlGrantMonitor(uvm_component):
         drain = self.drain[(port, kind)]
         pend = self.pend[(port, kind)]
         ids = [rid] if kind == "R" else None
-        # Pieces left at a port reset: the next piece of the oldest burst.
-        while drain and not drain[0][1]:
-            drain.popleft()
-        if not skip_drain and drain and la == drain[0][1][0][0] and \
-                (kind == "W" or drain[0][0].id == rid):
-            return self._take(drain, drain[0][0], drain[0][1], la, key)
+        # Pieces left at a port reset: the next piece of the oldest drained burst of an ID.
+        if not skip_drain:
+            n = self._drain_pick(drain, la, rid)
+            if n is not None:
+                b, left = drain[n]
+                m = self._take(collections.deque([drain[n]]), b, left, la, key)
+                if not left:
+                    del drain[n]
+                return m
         # Pieces of bursts issued since: the next piece of one ID (a write: of the oldest
         # burst whose ID has that line next).
         hit = None
@@ -326,6 +353,16 @@ class FlGrantMonitor(uvm_component):
 
     def _no_match(self, port, kind, la, rid, pend):
         """Report a grant that is the next piece of no burst of its port, kind (and ARID)."""
+        drain = self.drain[(port, kind)]
+        late = [(b, left) for b, left in drain if any(pc[0] == la for pc in left) and
+                (rid is None or b.id == rid)]
+        if late:
+            b, left = late[0]
+            head = next(e for e in drain if e[0].id == b.id)
+            self.sb.error(f"grant monitor: port {port} {kind} piece of line {la:#x} of drained "
+                          f"{b} granted out of its ID's order: the next drained piece of ID "
+                          f"{b.id:#x} is line {head[1][0][0]:#x} of {head[0]}")
+            return
         if kind == "R":
             for i, q in pend.items():
                 if i != rid and q and la == q[0][1][0][0]:
