@@ -80,13 +80,37 @@ and QACCEPTn high and falls only while both are high, the interface stopped whil
 low, quiesced only in Q_STOPPED; a cover task reaches every state. Its task ``reset_rule``
 proves the device reset rule. The same properties are concurrent SVA in
 ``dv/assertions/fl_power_qch_chk.sv``, bound into every instance; ``fl_qch_chk`` checks the pins (``doc/testplan.rst``).
+``dv/assertions/fl_power_drain_chk.sv``, bound into ``fl_power``, checks the controller
+channel's drain: the quiesce's self-refresh request (ctrl_sr_req_reg) rises, and QACCEPTn
+falls, only after a cycle with every port stopped and idle and every queue, the write buffer,
+the ROB, the scheduler, the DFI datapath and the scrubber idle.
 
 A port's channel is done when the port has no open burst and its FIFOs are empty. The
 controller's channel stops every port, waits until every queue, the write buffer, the ROB, the
 scheduler, the DFI datapath and the scrubber are idle, then puts every rank into self-refresh;
 it is done when all ranks are in self-refresh and none is leaving it. A rank that is already in
 self-refresh when the request comes (automatic entry) stays there during the drain: only queued
-work for the rank wakes it. A write burst whose AW was accepted but whose
+work for the rank wakes it.
+
+Queued writes are kept out of a quiesce's self-refresh by more than the drain condition:
+
+- the drain condition itself: wrq_empty and wb_idle (a write-queue entry is a write-buffer
+  line, ``fl_wrq``: the line is taken no later than the entry and freed after it, so either
+  term alone keeps the request behind the queued writes);
+- each rank's entry condition (``fl_power_rank`` pending, rank_pend from ``fl_ddrc_queue``: an
+  entry of the rank in the read or the write queue), so a rank's SRE waits for its writes even
+  once the self-refresh request is up;
+- ``fl_refresh`` sre_block after a self-refresh exit: the extra REF and the ZQCS after the exit
+  wait until the rank has nothing queued (rank_pend, the same signal), and an SRE waits for
+  them (``doc/units/refresh.rst``).
+
+sched_idle does not cover the write queue: an entry waiting for its fill is off q_valid from its
+fill RD until the fill data is merged (queue unit page, "Fill"), and no scheduler candidate shows
+it. With wrq_empty and wb_idle both left out of the drain condition (a planted copy), the
+self-refresh request rose with partial lines in the write queue and sched_idle high, and the
+ranks' entry conditions then held the SREs until the writes were in DRAM, so the pins and the
+DRAM contents showed nothing; ``fl_power_drain_chk`` fails on it (``doc/testplan.rst``,
+planted faults of the state tests). A write burst whose AW was accepted but whose
 data never arrives keeps the port busy: the quiesce is denied at the timeout, nothing is lost.
 QACTIVE is high while the interface has work or a new AR/AW is seen at a stopped port.
 

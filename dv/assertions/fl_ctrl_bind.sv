@@ -45,3 +45,5 @@ bind fl_bank fl_bank_lp_chk #(
     .BANK_W   (BANK_W),
     .NUM_RANKS(NUM_RANKS)
 ) u_lp_chk (.*);
+// The controller quiesce's drain, from fl_power's ports and its self-refresh request register.
+bind fl_power fl_power_drain_chk #(.NUM_PORTS(NUM_PORTS)) u_drain_chk (.*);
