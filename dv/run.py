@@ -141,6 +141,9 @@ TESTS = [
     ("test_port_reset_quiesce", 661, CONFIGS),
     ("test_rready_hold_lp", 671, CONFIGS),
     ("test_qch_rmw", 681, CONFIGS),
+    # The core reset with the port resets under traffic, asserted at different times and
+    # released in either order.
+    ("test_core_port_reset", 721, CONFIGS),
     # Write buffer: write-in while the drain runs at the full WR rate (RAM bank figures).
     ("test_wbuf_stream", 651, CONFIGS),
     # Clock-gate enables of the register file and the power manager: an address-map apply as

@@ -130,6 +130,57 @@ class FlCoreResetAloneTest(FlBaseTest):
         for t in tasks:
             await t
 
+    async def init_checked(self, k):
+        """init_again, with no BVALID or RVALID at any port before STATUS.init_done."""
+        early = []
+        until = [False]
+        mons = [cocotb.start_soon(self.pins_quiet(p, ("bvalid", "rvalid"), until, early))
+                for p in range(self.cfg.NUM_PORTS)]
+        t_closed = await self.init_again()
+        until[0] = True
+        for m in mons:
+            await m
+        early = [e for e in early if e[2] < t_closed]
+        if early:
+            raise FlTestFailure(f"round {k}: responses before STATUS.init_done: {early[:6]}")
+
+    async def read_limit(self, k, base, what):
+        """Every port at its read limit with RREADY low (the AR FIFO, the ROB line cap and the
+        line buffer hold PORT_RD_OUT one-line reads), writes beside them: each port takes
+        exactly PORT_RD_OUT reads in 400 core cycles (its outstanding count starts from zero
+        after `what`), then R is released and everything completes."""
+        cfg = self.cfg
+        g = self.gen
+        r = self.tb.rnd
+        lb = cfg.LINE_BYTES
+        for pif in self.env.pifs:
+            pif.set_channel_stall("r", 0.0, 1)
+            pif.r.pause = True
+        counts = {}
+        stop = [False]
+        hs = [cocotb.start_soon(self.handshakes(p, counts, stop)) for p in range(cfg.NUM_PORTS)]
+        full = []
+        for p in range(cfg.NUM_PORTS):
+            for j in range(cfg.PORT_WR_OUT):
+                full.append(g.write(p, base + 0x20000 + p * 0x1000 + j * lb,
+                                    bytes(r.getrandbits(8) for _ in range(lb)), axi_id=j))
+            for j in range(cfg.PORT_RD_OUT):
+                full.append(g.read(p, base + 0x20000 + p * 0x1000 + j * lb, lb, axi_id=j))
+        await self.run_bursts(full, wait=False)
+        await ClockCycles(self.dut.core_clk, 400)
+        stop[0] = True
+        for t in hs:
+            await t
+        for pif in self.env.pifs:
+            pif.r.pause = False
+            pif.set_channel_stall("r", self.tb.stall, self.tb.stall_run)
+        short = {p: counts.get((p, "ar"), 0) for p in range(cfg.NUM_PORTS)
+                 if counts.get((p, "ar"), 0) != cfg.PORT_RD_OUT}
+        if short:
+            raise FlTestFailure(f"round {k}: after {what} ports took {short} reads, not "
+                                f"{cfg.PORT_RD_OUT}, with RREADY low")
+        await self.wait_bursts(full)
+
     async def round(self, k):
         cfg = self.cfg
         g = self.gen
@@ -175,45 +226,9 @@ class FlCoreResetAloneTest(FlBaseTest):
             raise FlTestFailure(f"round {k}: port pins not held during the core reset: "
                                 f"{seen[:6]}")
         self.cov.event("reset_under_traffic")
-        early = []
-        until = [False]
-        mons = [cocotb.start_soon(self.pins_quiet(p, ("bvalid", "rvalid"), until, early))
-                for p in range(cfg.NUM_PORTS)]
-        t_closed = await self.init_again()
-        until[0] = True
-        for m in mons:
-            await m
-        early = [e for e in early if e[2] < t_closed]
-        if early:
-            raise FlTestFailure(f"round {k}: responses before STATUS.init_done: {early[:6]}")
+        await self.init_checked(k)
         await self.wait_bursts(pend)
-        # Every port at its read limit with RREADY low (the AR FIFO, the ROB line cap and the
-        # line buffer hold PORT_RD_OUT one-line reads), writes beside them.
-        for pif in self.env.pifs:
-            pif.r.pause = True
-        counts = {}
-        stop = [False]
-        hs = [cocotb.start_soon(self.handshakes(p, counts, stop)) for p in range(cfg.NUM_PORTS)]
-        full = []
-        for p in range(cfg.NUM_PORTS):
-            for j in range(cfg.PORT_WR_OUT):
-                full.append(g.write(p, base + 0x20000 + p * 0x1000 + j * lb,
-                                    bytes(r.getrandbits(8) for _ in range(lb)), axi_id=j))
-            for j in range(cfg.PORT_RD_OUT):
-                full.append(g.read(p, base + 0x20000 + p * 0x1000 + j * lb, lb, axi_id=j))
-        await self.run_bursts(full, wait=False)
-        await ClockCycles(self.dut.core_clk, 400)
-        stop[0] = True
-        for t in hs:
-            await t
-        for pif in self.env.pifs:
-            pif.r.pause = False
-        short = {p: counts.get((p, "ar"), 0) for p in range(cfg.NUM_PORTS)
-                 if counts.get((p, "ar"), 0) != cfg.PORT_RD_OUT}
-        if short:
-            raise FlTestFailure(f"round {k}: after the core reset ports took {short} reads, not "
-                                f"{cfg.PORT_RD_OUT}, with RREADY low")
-        await self.wait_bursts(full)
+        await self.read_limit(k, base, "the core reset")
         await self.traffic(base, 40)
 
     async def body(self):
