@@ -172,10 +172,21 @@ Grant monitor (``dv/env/fl_grant_monitor.py``)
    next, so two write bursts of one port to one line stay in AW order. A grant of a line that
    is not the next piece of its ID, with no piece waiting, or with another ARID fails the test.
    Same-line order between reads and writes is the strict check's (grant keys, above). At a
-   port reset the pieces not granted by the end of the reset are dropped; a later grant of one
-   fails the test. A read grant after a port reset that is the next piece both of a dropped
-   burst and of a new burst of the same ARID is taken as the dropped one's, and matched again
-   as the new one's when a later read grant of the port matches nothing.
+   port reset the pieces not granted by the end of the reset move to a drain (the core side
+   completes the work it had taken, AXI4 port unit page, "Port reset"), matched per ID as
+   AMBA AXI4 orders transactions: a grant is accepted when it is the next piece of the oldest
+   drained burst of its ID (a write: of the ID whose oldest drained burst has that line next),
+   so drained bursts of different IDs complete in any order (an urgent read overtaking an older
+   read of another ID) while a drained burst granted ahead of an older drained burst of its own
+   ID fails the test; the first grant of a burst taken after the reset ends the drain, and a
+   drained piece granted after it fails the test. A read grant after a port reset that is the
+   next piece both of a drained burst and of a new burst of the same ARID is taken as the
+   drained one's, and matched again as the new one's when a later read grant of the port
+   matches nothing. ``dv/tests/test_grant_monitor_drain.py`` (pytest, in the model tests)
+   feeds the monitor grant records of drains: reordered across IDs (reads and writes) it
+   reports nothing, reordered within an ID it reports the grant; the monitor's earlier drain
+   (one queue in issue order for all IDs) fails the across-ID cases with "granted with no piece
+   of that port and ID waiting".
    Planted faults in copies of the monitor (grant records reordered before it sees them, at
    most three times a run), both configurations: two adjacent read grants of one port and ID
    swapped, and two adjacent write grants of one port swapped, fail test_bursts (grant
@@ -369,7 +380,8 @@ test_perf_dma          DMA copy A to B (A written first): reads of one burst siz
                        utilization
 ====================== ============================================================================
 
-States an SoC keeps the controller in: subsystem resets (one port, the core without the ports),
+States an SoC keeps the controller in: subsystem resets (one port, the core without the ports,
+the core with the ports asserted at different times),
 urgent reads of the ID a port is splitting, a port reset while an urgent burst overtakes, R
 held across low-power requests, resets in a quiesce. Each runs in both configurations with the
 bound checkers on, under the cycle and progress watchdogs.
@@ -395,13 +407,23 @@ test_port_reset_urgent   port reset while an urgent read of more lines than the 
                          either; every line of both granted, all before any read taken after the
                          reset; next AR taken within the reads' time without a reset + 200
                          cycles; a non-urgent and an urgent read afterwards; drained read grants
-                         matched per ID (the grant monitor's drain is one queue)
+                         matched per ID (the grant monitor's drain; the test's own per-ID
+                         matching, kept, now changes nothing)
 test_core_reset_alone    core_rst_n and apb_presetn low with every ARESETn high, twice: posted
                          writes still in the write buffer (required), no transaction outstanding;
                          requests presented during the reset (VALID held); no READY or VALID at
                          the ports during the reset, no BVALID/RVALID before STATUS.init_done;
                          the requests then answered, a posted line reads as initial DRAM data;
                          PORT_RD_OUT reads taken at once with RREADY low; random traffic after
+test_core_port_reset     core_rst_n, apb_presetn and every ARESETn under traffic (transactions
+                         outstanding, required; RREADY of every other port low), four rounds:
+                         the core or the ports first and the other 8 to 24 port clocks later,
+                         the port resets released before or after the core reset; no READY or
+                         VALID at the ports from 6 port clocks after the first reset until the
+                         last release, no response for a transaction issued before, none before
+                         STATUS.init_done; requests presented after the release answered (a
+                         line written before reads as initial DRAM data); PORT_RD_OUT reads
+                         taken at once with RREADY low; random traffic after
 test_port_reset_quiesce  CTRL.cg_en; per port: ARESETn pulsed in a controller Q_STOPPED (stays
                          stopped, every rank in self-refresh, no AR/AW taken, QACTIVE for the
                          presented requests, answered after the wake); ARESETn pulsed in the
@@ -422,7 +444,11 @@ test_qch_rmw             whole lines put in DRAM by a quiesce, then partial writ
                          falls at the last B with partial lines not yet written (required):
                          accepted, never denied; a fill RD of every partial line before its WR;
                          at QACCEPTn low every rank in self-refresh and every line merged in
-                         DRAM; read back after the wake
+                         DRAM; read back after the wake. Then one partial line as the drain's
+                         last work: QREQn falls 0 to 39 core cycles after its AW (40 steps), so
+                         that the drain ends before, during and after its fill RD and WR; the
+                         same checks at each step. Throughout: no WR and no write data at the
+                         device model while QACCEPTn is low; fl_power_drain_chk bound
 ======================== ==========================================================================
 
 Cases of the clock-gate enables of the register file and the power manager (register file unit
@@ -565,9 +591,11 @@ Not covered yet
   integration guide ("Per-port reset") makes those transactions lost, which AMBA AXI4 does not
   allow while ARESETn is high, and the bound AXI4 and Q-channel checkers count them as
   outstanding for ever, so such a test fails at the checkers whatever the design does.
-  test_core_reset_alone resets the core with no transaction outstanding; the reset of the
-  port-domain outstanding counts by the core reset is therefore not checked (a copy in which
-  the core reset does not start the port hold passed it).
+  test_core_reset_alone resets the core with no transaction outstanding and test_core_port_reset
+  resets it with the ports (whose resets reset the port-domain counts as well), so the reset of
+  the port-domain outstanding counts by the core reset alone is not checked (planted faults of
+  the state tests, below: a copy without the core reset's port hold but with READY held low by
+  port_stop passes both).
 - test_rready_hold_lp requires a REF paid with a refresh owed while R is held, not one at the
   postponement limit: camera-soc reaches 2 owed of its limit 3; at doorbell-cam the one REF
   owed after the wake is at the limit of 1.
@@ -952,8 +980,18 @@ seed):
   flush): test_port_reset_urgent fails ("port took no AR within 964.1 core cycles after ARESETn
   rose", 6 of 24 urgent lines granted).
 - fl_ddrc: the ports accept requests with CTRL.ctrl_en before init_ready: test_core_reset_alone
-  fails ("responses before STATUS.init_done"). Not caught: fl_axi_port with the core reset not
-  starting the port hold (above, "Not covered yet").
+  fails ("responses before STATUS.init_done").
+- fl_axi_port: the core reset not starting the port hold (``s_rst = s_axi_rst``, the port
+  domain's state and the reset handshake's request by the port reset only): test_core_reset_alone
+  fails ("port pins not held during the core reset": AWREADY, WREADY and ARREADY high, since
+  the FIFOs' port side in reset is ready and the stop synchronizer, reset by the core reset,
+  is low), and test_core_port_reset fails in its first round (core reset first, the port resets
+  16 port clocks later: the same pins high in between). The same copy with the stop
+  synchronizer also reset by ``s_rst`` (as the design had it when this fault was first planted)
+  passes both: port_stop, high in reset, keeps READY low, and with the port resets asserted with
+  the core the port reset starts the same hold and resets the same counts; the core reset's own
+  hold differs only for a core reset alone with transactions outstanding (above, "Not covered
+  yet").
 - fl_axi_port: port_stop synchronized into the port clock only while the port is not held:
   test_port_reset_quiesce fails with another message than its known failure (QACTIVE low for
   791 core cycles after ARESETn rose), so the run fails.
@@ -961,8 +999,57 @@ seed):
   in self-refresh not seen within 3000 core cycles).
 - fl_power: the controller channel done without every rank in self-refresh: test_qch_rmw fails
   ("controller quiesce accepted with ranks ['active']"), at its first quiesce (the whole-line
-  set-up of round 0). Not caught by it: the controller's drain condition without the write
-  queue and write buffer (fl_power), the power manager's rank_pend without the write queue
-  (fl_ddrc), and both together: the accepted quiesce still found every partial line merged in
-  DRAM (another condition keeps the self-refresh entry behind the queued writes; not
-  localized).
+  set-up of round 0).
+- Drain condition and queued writes (power manager unit page, "Q-channel": the three conditions
+  that keep a quiesce's self-refresh behind queued writes), test_qch_rmw with the probe steps
+  and ``fl_power_drain_chk``:
+
+  - fl_power, the drain condition without wrq_empty and wb_idle: fails at
+    fl_power_drain_chk a_sr_after_drain at the round-0 quiesce with partial lines (idle terms
+    001111: write queue and write buffer busy, sched_idle high: the entries wait for their
+    fills). Without the checker (the earlier run, and this copy with the test's other checks
+    only) it passes: each rank's SRE waits for rank_pend, so every line is in DRAM at
+    QACCEPTn low.
+  - fl_power, without wrq_empty only, and without wb_idle only: pass (checker included); the
+    remaining term covers the queued writes (a write-queue entry is a write-buffer line), so
+    neither copy changes when the self-refresh request rises in these runs. Not proved
+    equivalent.
+  - fl_ddrc_queue, rank_pend without the write queue (power manager and refresh engine):
+    test_qch_rmw and test_power pass; test_qch_autosr fails (quiesce denied after automatic
+    self-refresh entry: a rank in self-refresh with writes queued is not woken) and
+    test_mut_lowpower fails (hang, two writes outstanding).
+  - Both (fl_power without the two terms, fl_ddrc_queue rank_pend without the write queue),
+    checker left out (an empty copy of it): test_qch_rmw fails in round 0 ("partial lines
+    written without a fill read before their WR": the quiesce accepted before their fill RD
+    and WR). With the checker: fails at a_sr_after_drain, as the first copy.
+  - fl_power without the two terms and fl_ddrc giving the power manager the read queue's
+    rank_pend only (the refresh engine keeps the full one), checker left out: the three rounds
+    pass, as before; the probe fails at its first step ("commands of the partial line [], not
+    its fill RD then its WR, at QACCEPTn low": the quiesce accepted with the line in the write
+    queue). The rounds write their partial lines right after a wake, while the wake's ZQCS is
+    owed: it waits while the rank has work queued and fl_refresh's sre_block holds the SRE
+    behind it, which fits the rounds passing; the probe writes its line after that ZQCS is done
+    (not traced further).
+
+Runs with fl_power_drain_chk bound, the probe steps of test_qch_rmw, test_core_port_reset and
+the grant monitor's per-ID drain (each test at its seed, one test per simulation, on a shared
+8-core machine at a load of 27 to 37):
+
+- doorbell-cam, ``dv/run.py -c doorbell_cam -t <tests> --no-build``: 25 of 25 pass
+  (test_qchannel, test_race_quiesce, test_power, test_qch_autosr, test_qch_tied_low,
+  test_qch_reset_rule, test_qch_rmw, test_mut_quiesce_cg, test_mut_lowpower,
+  test_mut_phyupd_sleep, test_perf_wake, test_rready_hold_lp, test_sr_clock_stop,
+  test_freq_smoke, test_freq_switch, test_freq_apply_list, test_port_hold, test_port_reset,
+  test_port_reset_quiesce, test_port_reset_urgent, test_core_reset_alone,
+  test_core_port_reset, test_reset_traffic, test_smoke, test_random); the other tests of the
+  suite were not run with the checker. ``pytest`` of the model tests with
+  ``dv/tests/test_grant_monitor_drain.py``: 72 passed.
+- test_port_reset_urgent without its own per-ID drain matching (a test copy): passes at
+  doorbell-cam (with the monitor's earlier drain it reported the drained urgent pieces as
+  unexpected, above).
+- test_qch_rmw probe at doorbell-cam: the partial line's fill RD came 21 core cycles after
+  QREQn fell at step 0 and 17 to 18 before it at steps 38 and 39, its WR 15 cycles after its
+  fill RD; at every eighth step (1, 9, 17, 25, 33) both came about 85 cycles later (cause not
+  traced). Test: 20,368 core cycles.
+- test_core_port_reset at doorbell-cam: rounds with the second side 16, 8, 10 and 24 port
+  clocks after the first, 7, 8, 7 and 8 transactions lost at the resets; 10,571 core cycles.

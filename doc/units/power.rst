@@ -100,9 +100,10 @@ Queued writes are kept out of a quiesce's self-refresh by more than the drain co
 - each rank's entry condition (``fl_power_rank`` pending, rank_pend from ``fl_ddrc_queue``: an
   entry of the rank in the read or the write queue), so a rank's SRE waits for its writes even
   once the self-refresh request is up;
-- ``fl_refresh`` sre_block after a self-refresh exit: the extra REF and the ZQCS after the exit
-  wait until the rank has nothing queued (rank_pend, the same signal), and an SRE waits for
-  them (``doc/units/refresh.rst``).
+- ``fl_refresh`` sre_block after a self-refresh exit: the ZQCS owed after the exit is issued
+  once no entry of the rank is queued (rank_pend, the same signal), and no SRE goes while it is
+  owed (``doc/units/refresh.rst``, rules 2 and 4); so in a quiesce soon after a wake the SREs
+  also wait for the queued writes.
 
 sched_idle does not cover the write queue: an entry waiting for its fill is off q_valid from its
 fill RD until the fill data is merged (queue unit page, "Fill"), and no scheduler candidate shows

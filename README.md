@@ -349,13 +349,12 @@ Built but not landed, not built, or limits found:
 - Port reset: a write burst over several lines cut by the reset can leave a prefix of whole
   lines written. A core reset without the port resets loses the ports' outstanding
   transactions; no test covers it (the bound AXI checkers count such transactions as
-  outstanding for ever), and a planted fault that keeps the core reset from starting the port
-  hold was not caught (`test_core_reset_alone` runs the core reset with nothing outstanding).
-  The grant monitor matches a port reset's drained grants in issue order, not per ID
-  (`test_port_reset_urgent` matches them per ID itself).
-- Quiesce with partial lines in the write buffer (`test_qch_rmw`): planted faults that leave
-  the write queue and write buffer out of the controller's drain condition were not caught;
-  another condition keeps self-refresh entry behind queued writes (not localized).
+  outstanding for ever), so the core reset's own reset of the port-domain counts is not
+  checked: a copy without the core reset's port hold but with READY held low by port_stop
+  passes `test_core_reset_alone` and `test_core_port_reset`.
+- Quiesce drain condition: a copy without wrq_empty only, or without wb_idle only, passes
+  `test_qch_rmw` with `fl_power_drain_chk` (the other term covers the queued writes); not
+  proved equivalent.
 - Refresh: from half the postponement limit owed an unforced REF goes when no row hit of the
   rank is queued, so the rank's queued misses wait tRFC (`doc/units/refresh.rst`,
   "Placement"). The first read after a self-refresh exit waits for the extra REF (tXS +
