@@ -986,7 +986,7 @@ seed):
   fails ("port pins not held during the core reset": AWREADY, WREADY and ARREADY high, since
   the FIFOs' port side in reset is ready and the stop synchronizer, reset by the core reset,
   is low), and test_core_port_reset fails in its first round (core reset first, the port resets
-  16 port clocks later: the same pins high in between). The same copy with the stop
+  13 port clocks later: the same pins high in between). The same copy with the stop
   synchronizer also reset by ``s_rst`` (as the design had it when this fault was first planted)
   passes both: port_stop, high in reset, keeps READY low, and with the port resets asserted with
   the core the port reset starts the same hold and resets the same counts; the core reset's own
@@ -1044,12 +1044,18 @@ the grant monitor's per-ID drain (each test at its seed, one test per simulation
   test_core_port_reset, test_reset_traffic, test_smoke, test_random); the other tests of the
   suite were not run with the checker. ``pytest`` of the model tests with
   ``dv/tests/test_grant_monitor_drain.py``: 72 passed.
+- camera-soc, ``dv/run.py -c camera_soc -t <tests>`` (build 1,223 s): 8 of 8 pass
+  (test_qch_rmw, test_core_port_reset, test_core_reset_alone, test_port_reset_urgent,
+  test_port_reset, test_port_reset_quiesce, test_qchannel, test_race_quiesce); the other
+  tests were not run at camera-soc with these changes.
 - test_port_reset_urgent without its own per-ID drain matching (a test copy): passes at
   doorbell-cam (with the monitor's earlier drain it reported the drained urgent pieces as
   unexpected, above).
 - test_qch_rmw probe at doorbell-cam: the partial line's fill RD came 21 core cycles after
   QREQn fell at step 0 and 17 to 18 before it at steps 38 and 39, its WR 15 cycles after its
   fill RD; at every eighth step (1, 9, 17, 25, 33) both came about 85 cycles later (cause not
-  traced). Test: 20,368 core cycles.
-- test_core_port_reset at doorbell-cam: rounds with the second side 16, 8, 10 and 24 port
-  clocks after the first, 7, 8, 7 and 8 transactions lost at the resets; 10,571 core cycles.
+  traced). Test: 20,368 core cycles. At camera-soc the fill RD came 25 cycles after QREQn at
+  step 0 and 7 to 12 before it at steps 32 to 39, never a WR before QREQn; 21,147 core cycles.
+- test_core_port_reset: rounds with the second side 13, 17, 21 and 23 port clocks after the
+  first, 8, 7, 8 and 9 transactions lost at the resets, 9,300 core cycles (doorbell-cam); 15,
+  15, 23 and 23 port clocks, 17, 17, 16 and 22 lost, 11,296 core cycles (camera-soc).

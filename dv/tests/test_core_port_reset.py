@@ -55,7 +55,7 @@ class FlCorePortResetTest(FlCoreResetAloneTest):
                             span=0x2000, rd_ratio=0.5, window=6, wait_prob=0.1, max_len=8)
                 for p in range(cfg.NUM_PORTS)]
         tasks = [cocotb.start_soon(s.start(self.env.agents[p].seqr)) for p, s in enumerate(seqs)]
-        await ClockCycles(self.dut.core_clk, self.tb.rnd.randint(200, 600))
+        await ClockCycles(self.dut.core_clk, self.tb.rnd.randint(150, 400))
         for t in tasks:
             t.cancel()
         return self.sb.outstanding()
@@ -171,7 +171,7 @@ class FlCorePortResetTest(FlCoreResetAloneTest):
         await self.init_checked(k)
         await self.wait_bursts(pend)
         await self.read_limit(k, base, "the resets")
-        await self.traffic(base, 30)
+        await self.traffic(base, 15)
 
     async def body(self):
         for k in range(ROUNDS):

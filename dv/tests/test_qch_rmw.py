@@ -20,8 +20,9 @@ by the device model against the SECDED code; after the wake every line reads bac
 reference model's data.
 
 Then the drain's last work is one partial line (the probe): whole lines are put in DRAM as
-above; each probe step writes one partial line (bytes across ECC words 0 and 1) and drops
-QREQn d core cycles after the write is handed to the port, for d over PROBE_DELAYS, so that the
+above; each probe step, once the ranks can take reads again after the last wake (tXSDLL, the
+exit's REF), writes one partial line (bytes across ECC words 0 and 1) and drops QREQn d core
+cycles after the port takes its AW, for d over PROBE_DELAYS, so that the
 drain ends at some step while the line's fill RD is in flight or its fill data is being merged
 (the write queue entry is then hidden from the scheduler) and at others before its WR or while
 the WR's data is on its way. Expected at every step, as above: accepted, the fill RD before
