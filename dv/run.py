@@ -141,6 +141,9 @@ TESTS = [
     ("test_port_reset_quiesce", 661, CONFIGS),
     ("test_rready_hold_lp", 671, CONFIGS),
     ("test_qch_rmw", 681, CONFIGS),
+    # The core reset with the port resets under traffic, asserted at different times and
+    # released in either order.
+    ("test_core_port_reset", 721, CONFIGS),
     # Write buffer: write-in while the drain runs at the full WR rate (RAM bank figures).
     ("test_wbuf_stream", 651, CONFIGS),
     # Clock-gate enables of the register file and the power manager: an address-map apply as
@@ -186,7 +189,8 @@ KNOWN_FAIL = {
 TEST_PLUSARGS = {"test_qch_reset_rule": ["+fl_qch_reset_rule"]}
 MODEL_TESTS = ["dv/tests/test_model_ddr4.py", "dv/tests/test_model_secded.py",
                "dv/tests/test_model_ref.py", "dv/tests/test_model_fgr.py",
-               "dv/tests/test_model_freq.py", "dv/tests/test_model_bw.py"]
+               "dv/tests/test_model_freq.py", "dv/tests/test_model_bw.py",
+               "dv/tests/test_grant_monitor_drain.py"]
 
 
 def read_f(path, incdirs, missing):
