@@ -4,7 +4,7 @@
 // vector by their register names inside the bound module. The read admission checker is
 // bound into fl_ddrc (ports by the top level's wire names; the grant's requester index and
 // the per-requester ROB releases, scrubber included, from inside fl_ddrc_req, where the
-// arbiter and the ROB sit); the ROB release checker into
+// arbiter and the ROB sit); the ROB release and forward FIFO checker into
 // fl_rob; the bandwidth regulator checker into fl_arb_bw (its tokens flags by their names).
 bind fl_arb_pick fl_arb_pick_chk #(
     .N   (N),
@@ -31,8 +31,9 @@ bind fl_ddrc fl_rob_cap_chk #(
     .*
 );
 bind fl_rob fl_rob_rel_chk #(
-    .DEPTH(DEPTH),
-    .NREQ (NREQ)
+    .DEPTH    (DEPTH),
+    .NREQ     (NREQ),
+    .FWD_LVL_W(FWD_LVL_W)
 ) u_rel_chk (.*);
 bind fl_arb_bw fl_arb_bw_chk #(
     .NREQ      (NREQ),

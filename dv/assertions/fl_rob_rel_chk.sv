@@ -5,22 +5,31 @@
 // released per cycle; a stored line released for requester k is the oldest releasable line of
 // k by allocation order (from the grant order seen on a_rd_valid, kept here as an allocation
 // sequence number per entry, independent of the design's age matrix).
+// Forward FIFO (doc/units/dfi.rst, "Line storage"): the write buffer's fwd_valid has no
+// back-pressure, so a forward that finds the FIFO unable to take it (fwd_ready low) is a line
+// lost; the credit must have kept room for every forward accepted and not yet delivered. The
+// FIFO's high-water mark (fwd_level_max) is kept for tests that load it.
 module fl_rob_rel_chk #(
-    parameter integer DEPTH = 64,
-    parameter integer NREQ  = 7
+    parameter integer DEPTH     = 64,
+    parameter integer NREQ      = 7,
+    parameter integer FWD_LVL_W = 3
 ) (
     input wire                          clk,
     input wire                          rst,
     input wire                          a_rd_valid,
     input wire [     $clog2(DEPTH)-1:0] a_rd_rob_idx,
     input wire [              NREQ-1:0] rsp_valid,
+    input wire                          fwd_valid,
+    input wire [     $clog2(DEPTH)-1:0] fwd_rob_idx,
     // internal signals of the bound instance
     input wire [             DEPTH-1:0] rel_oh,
     input wire                          pick_valid,
     input wire                          pick_store,
     input wire [             DEPTH-1:0] pick_oh,
     input wire [             DEPTH-1:0] ent_rel_ok,
-    input wire [DEPTH*$clog2(NREQ)-1:0] req_reg
+    input wire [DEPTH*$clog2(NREQ)-1:0] req_reg,
+    input wire                          fwd_ready,
+    input wire [         FWD_LVL_W-1:0] fwd_level
 );
 
     localparam integer REQ_W = $clog2(NREQ);
@@ -38,6 +47,17 @@ module fl_rob_rel_chk #(
         end else if (a_rd_valid) begin
             seq[a_rd_rob_idx] <= seq_cnt;
             seq_cnt           <= seq_cnt + 1;
+        end
+    end
+
+    // Forward FIFO high-water mark (public in the testbench build settings).
+    int     fwd_level_max;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            fwd_level_max <= 0;
+        end else if (int'(fwd_level) > fwd_level_max) begin
+            fwd_level_max <= int'(fwd_level);
         end
     end
 
@@ -72,5 +92,9 @@ module fl_rob_rel_chk #(
     assert property (@(posedge clk) disable iff (rst) older_ok)
     else $error("fl_rob_rel_chk: stored line released while an older line of its requester %s",
                 "was releasable");
+    a_fwd_no_overrun :
+    assert property (@(posedge clk) disable iff (rst) fwd_valid |-> fwd_ready)
+    else $error("fl_rob_rel_chk: forward for entry %0d arrived at a full forward FIFO (overrun)",
+                fwd_rob_idx);
 
 endmodule

@@ -24,3 +24,6 @@ public_flat_rw -module "fl_axi_port_rd" -var "r_ready"
 // Controller sleep (every rank in self-refresh and the controller's clocks stopped): the
 // precondition of the PHY update requests that test_mut_phyupd_sleep makes while it is high.
 public_flat_rw -module "fl_ddrc" -var "ctrl_sleep"
+// High-water mark of the ROB's forward FIFO, kept by its bound checker: test_fwd_fifo_full
+// requires that the traffic filled the FIFO.
+public_flat_rw -module "fl_rob_rel_chk" -var "fwd_level_max"
