@@ -150,8 +150,9 @@ TESTS = [
     ("test_map_apply_next", 691, CONFIGS),
     ("test_freq_apply_list", 701, CONFIGS),
     # ROB forward FIFO filled to its depth (the forward credit falls under DRAM lines that hold
-    # the ROB's RAM port).
+    # the ROB's RAM port); commands to a rank while the power manager blocks it.
     ("test_fwd_fifo_full", 721, CONFIGS),
+    ("test_rank_block", 731, CONFIGS),
 ]
 # Tests too long for the per-landing suite, run by make test-long (not by .ci/run): the power
 # manager's idle counters saturated (2^24 idle cycles in self-refresh, about 31 minutes at
