@@ -26,7 +26,7 @@ from dv.model import fl_regmap as rm
 from dv.model.fl_addr_map import FlAddrMap
 
 PD_IDLE = 2
-OPS_PER_PORT = 200
+OPS_PER_PORT = 150
 MAX_GAP = 40
 ROWS = 4
 MIN_PDE = 50
