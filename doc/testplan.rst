@@ -66,7 +66,17 @@ Environment
   WR), write after read and write after write (no fill or WR before the older same-line read or
   WR), no WR in the cycle after its line's q_fill or wb_need_fill was set, at most one
   pending-write pool entry per line, one access per write-buffer RAM bank per cycle and no pool
-  write of a line under its drain or forward read. ``fl_proof_bind`` binds the concurrent SVA
+  write of a line under its drain or forward read. The ROB's release checker
+  (``fl_rob_rel_chk``, ``fl_ctrl_bind``) also fails a forward that reaches a full forward FIFO
+  (``a_fwd_no_overrun``: the write buffer's fwd_valid has no back-pressure) and keeps the FIFO's
+  high-water mark, which ``test_fwd_fifo_full`` reads (``fl_ddrc_tb.vlt`` makes it visible).
+  The scheduler's checker (``fl_sched_chk``, bound into ``fl_sched`` by its own file) holds the
+  power manager's rank block (scheduler unit page, "Interfaces" and "Maintenance"): a command
+  on the command bus in cycle c to a rank whose rank_block was high in c - 1 (its pick cycle)
+  is the low-power command the power manager requested or the PREA ahead of a requested SRE or
+  PDE (``a_no_cmd_blocked``), and every SRE, SRX, PDE and PDX on the bus was shown as the power
+  request in its pick cycle with its type and rank and is acknowledged by pwr_req_ready
+  (``a_lp_cmd_requested``). ``fl_proof_bind`` binds the concurrent SVA
   of the two SymbiYosys proofs of this list (``fl_power_qch_chk``, ``fl_arb_admit_chk``).
   The AXI4 checker also holds the master's burst rules (AMBA AXI4, A3.4: no reserved burst
   type, size within the bus, FIXED at most 16 beats, WRAP of 2, 4, 8, 16 beats from an
@@ -334,6 +344,26 @@ test_freq_smoke     frequency change 0 -> 1 -> 0 with the same timing in both se
                     and ZQCL, T_ACTIVE; switch time figures (make bench). Smoke only: the
                     time-out, refusal, Q-channel denial and different timing sets are not
                     tested yet
+test_fwd_fifo_full  ROB forward FIFO at its depth (6 lines, DFI unit page, "Line storage"): port
+                    0's RREADY held, six full lines written and read back in one burst (write
+                    buffer forwards) behind a DRAM read of the same ID, while the other ports'
+                    bursts of row hits return their lines back to back, so that DRAM lines hold
+                    the ROB's RAM write port while the forwards arrive (they take the read-queue
+                    entries those RDs free; AxQOS 15, so the arbiter grants them back to back);
+                    42 rounds sweep the write's lead on the bursts (4, 8 cycles) and the read
+                    delay (10 to 30); required: the FIFO's high-water mark
+                    (``fl_rob_rel_chk``) at 6 lines in some round, at least half of port 0's
+                    reads served from the buffer (no RD to their lines); no forward at a full
+                    FIFO (``a_fwd_no_overrun``); data by the model (old or new data where a read
+                    overtook its write); figures: high-water mark per round, forwards
+test_rank_block     power-down entries with new work and refreshes coming due during them:
+                    CTRL.pd_en, pd_idle 2, auto-precharge off (an entry waits for its PREA),
+                    tREFI 1600 nCK, ZQ on; two ports, single-line reads and full-line writes to
+                    random rows of random banks, one at a time, gaps of 0 to 40 cycles;
+                    ``fl_sched_chk`` (no command to a rank picked while its rank_block is high
+                    except the power manager's low-power command and the PREA ahead of its
+                    entry; every SRE, SRX, PDE, PDX the power manager's request), the device
+                    model; required: at least 50 PDE per rank (figure)
 =================== ===============================================================================
 
 ====================== ============================================================================
@@ -607,6 +637,20 @@ shared 8-core machine at a load of 30 to 57:
   configuration, with the forward poison check (fwd_uerr exactly on the words from an
   uncorrectable fill not wholly overwritten; at least three poisoned forwards required in
   test_wbuf_rmw).
+- ROB forward FIFO and rank block, on the RTL of commit c7a0bcd (``dv/run.py -c <config> -t
+  test_fwd_fifo_full,test_rank_block --no-model-tests``, load 28 to 38): both pass in both
+  configurations. test_fwd_fifo_full: the forward FIFO held 6 lines in 3 of its 42 rounds at
+  doorbell-cam (write lead 4, delays 16 and 17; lead 8, delay 19) and in 25 at camera-soc;
+  port 0's reads served from the buffer 184 of 252 (doorbell-cam) and 242 of 252 (camera-soc);
+  wall time 18 s and 57 s. test_rank_block: 124 PDE (doorbell-cam), 84 and 95 per rank
+  (camera-soc); 14 s and 118 s. Before the QoS of port 0's reads the camera-soc run reached 6
+  lines in one round of 54 (port 0's pieces were granted among five streaming ports). With the
+  two checkers bound, test_power, test_mut_lowpower, test_pd_cke_high, test_qch_autosr,
+  test_sr_refresh_debt, test_race_drain, test_wbuf_perf and test_fill_wait pass at
+  doorbell-cam, and test_power, test_mut_lowpower, test_qch_autosr, test_freq_smoke,
+  test_perf_wake, test_race_drain, test_wbuf_perf and test_fill_wait at camera-soc. The
+  planted 5-line FIFO with ``a_fwd_no_overrun`` taken out of a checker copy fails one cycle
+  later on the FIFO's own ``fl_fifo_sync_chk`` ``a_s_valid_hold`` (doorbell-cam).
 - Clock-gate enable tests on the RTL of commit 179f324, doorbell-cam only
   (``dv/run.py -c doorbell_cam -t <test> -j 1 --no-model-tests``, load 7 to 10):
   test_map_apply_next and test_freq_apply_list pass (2.9 s and 10.8 s); test_idle_saturate
@@ -708,7 +752,38 @@ fl_power_rank: idle counter gate enable     after 2^24 idle cycles and traffic: 
 without its restart condition (``rst ||     SRE 47 cycles after the last column (doorbell-cam)
 idle_reg != IDLE_MAX``)                     command (sr_idle 2400), no PDE
                                             (steps before saturation pass)
+fl_rob: forward FIFO sized for a one-cycle  fl_rob_rel_chk a_fwd_no_overrun     test_fwd_fifo_full
+forward latency (``FWD_LAT = 1``: 5 lines,  (a forward at the full FIFO)        (doorbell-cam,
+the credit threshold unchanged)                                                 camera-soc)
+fl_wbuf_data: forwards accepted without the fl_wbuf_chk a_fwd_credit            test_fwd_fifo_full
+ROB's credit (``fwd_req_ready`` without     (test_random passes)                (doorbell-cam)
+``fwd_credit``)
+fl_sched: the candidate stage's             fl_sched_chk a_no_cmd_blocked: an   test_rank_block
+``rank_block`` input tied low (the pick's   ACT to rank 0 during a power-down   (doorbell-cam,
+copy from it too: the scheduler ignores     entry (test_power,                  camera-soc)
+the block)                                  test_mut_lowpower, test_pd_cke_high
+                                            pass at doorbell-cam)
 =========================================== =================================== ==============
+
+The last three rows were applied on the RTL of commit c7a0bcd: one copy per configuration
+with the planted ``fl_rob.v`` (``dv/run.py --replace``) and the scheduler faults behind
+``$test$plusargs`` switches of copies of ``fl_sched.v``, ``fl_sched_rowpick.v`` and
+``fl_sched_maint.v`` (one switch per run), and a doorbell-cam copy with the unchanged ROB and
+the write-buffer fault behind a switch. With no switch on, test_rank_block passed on the first
+copies (both configurations) and test_fwd_fifo_full on the second. The ROB fault fails 4.7 us
+into the test at doorbell-cam and 5.9 us at camera-soc. A doorbell-cam copy with the planted ``fl_rob.v`` and ``a_fwd_no_overrun``
+taken out of a checker copy shows what catches the overrun without it: see "Status". The rank
+block is guarded twice in the scheduler: a queue command by the candidate stage's rank stop
+(rank_block, or the registered rank hold that a requested power entry sets one cycle later) and
+again in the pick (``fl_sched_colq``, ``fl_sched_rowpick``); a refresh or ZQCS by ``ref_go`` /
+``zq_go`` in ``fl_sched_maint`` and again by the pick's ``m_pwr || !rank_block``. A fault that
+removes one guard is hidden by the other: the pick's maintenance term always true, a refresh
+started on a blocked rank (``ref_go`` without ``!rank_block``), and both together pass
+test_rank_block at doorbell-cam (switches of the same copy). With the whole scheduler ignoring
+the block, a read allocated in the cycle before the power manager's entry decision is offered
+in the entry's first cycle, before the rank hold, and gets its ACT on the bus while the rank
+waits for its PDE; inside power-down ``fl_bank``'s low-power flags keep every command away,
+which is why test_power, test_mut_lowpower and test_pd_cke_high do not see the fault.
 
 The three clock-gate enable faults (rows ``fl_regs: acc_wake`` to ``fl_power_rank``) were
 applied by ``dv/run.py --replace``, one build each, at doorbell-cam on the RTL of commit
@@ -793,8 +868,9 @@ reloaded without fwd_req_ready (``a_fwd_hold``); ``fl_wbuf_ctrl`` read check nev
 queue's entry being the line); ``fl_wrq`` q_fill tied low (``fl_wbuf_chk`` ``a_wr_not_fill``);
 and the faults of the table for the forward and drain latency, line-free and RAW pool-write
 properties, ``fl_rdq_chk`` ``a_alloc_free``, ``a_issue_held``, ``a_fwd_entry``,
-``a_fwd_line_ok`` and ``fl_wrq_chk`` ``a_waw``. Not shown failing in the top-level testbench:
-``fl_wbuf_chk`` ``a_fwd_credit``. With fwd_req_ready independent of fwd_credit (``fl_wbuf_data``
+``a_fwd_line_ok`` and ``fl_wrq_chk`` ``a_waw``. ``fl_wbuf_chk`` ``a_fwd_credit`` fails in the
+top-level testbench only in test_fwd_fifo_full (table), which makes the traffic described
+next. Before that test: with fwd_req_ready independent of fwd_credit (``fl_wbuf_data``
 copy) test_smoke, test_race_drain, test_wbuf_perf, test_random, test_fill_wait and test_bursts
 pass at doorbell-cam, and test_random, test_race_drain, test_race_rmw, test_race_refresh,
 test_perf_adaptive and test_bursts at camera-soc: the ROB's forward credit (its forward FIFO
