@@ -650,7 +650,10 @@ shared 8-core machine at a load of 30 to 57:
   doorbell-cam, and test_power, test_mut_lowpower, test_qch_autosr, test_freq_smoke,
   test_perf_wake, test_race_drain, test_wbuf_perf and test_fill_wait at camera-soc. The
   planted 5-line FIFO with ``a_fwd_no_overrun`` taken out of a checker copy fails one cycle
-  later on the FIFO's own ``fl_fifo_sync_chk`` ``a_s_valid_hold`` (doorbell-cam).
+  later on the FIFO's own ``fl_fifo_sync_chk`` ``a_s_valid_hold`` (doorbell-cam). The whole
+  doorbell-cam list with both tests and checkers (``dv/run.py -c doorbell_cam -j 2
+  --no-model-tests``): 85 passed, 0 failed, 1 known failure (test_perf_dma, with its expected
+  message), 999 s; the camera-soc list was not run as a whole with these checkers.
 - Clock-gate enable tests on the RTL of commit 179f324, doorbell-cam only
   (``dv/run.py -c doorbell_cam -t <test> -j 1 --no-model-tests``, load 7 to 10):
   test_map_apply_next and test_freq_apply_list pass (2.9 s and 10.8 s); test_idle_saturate
