@@ -149,6 +149,10 @@ TESTS = [
     # restarts.
     ("test_map_apply_next", 691, CONFIGS),
     ("test_freq_apply_list", 701, CONFIGS),
+    # DFI write latencies across the register map's range (tphy_wrlat, tphy_wrdata, CWL) and
+    # the drain race timed from the WR at the largest write latency.
+    ("test_wrlat_sweep", 721, CONFIGS),
+    ("test_race_drain_lat", 731, CONFIGS),
 ]
 # Tests too long for the per-landing suite, run by make test-long (not by .ci/run): the power
 # manager's idle counters saturated (2^24 idle cycles in self-refresh, about 31 minutes at
