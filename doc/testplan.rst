@@ -334,6 +334,18 @@ test_freq_smoke     frequency change 0 -> 1 -> 0 with the same timing in both se
                     and ZQCL, T_ACTIVE; switch time figures (make bench). Smoke only: the
                     time-out, refusal, Q-channel denial and different timing sets are not
                     tested yet
+test_wrlat_sweep    write latencies across the register map's range, each set applied in
+                    self-refresh: reset set (tphy_wrlat 16, tphy_wrdata 0), 8 + 0, 8 + 7,
+                    13 + 3, 24 + 7, 24 + 7 with CWL 20 (MR2 by the post-apply list); under each
+                    random bursts of every port in 24 lines (all strobe kinds, ECC fills, reads
+                    overlapping the writes), then every line read back; WRs one core cycle
+                    apart required under each set (figures wrlat_set<k>_wr, _wr_pairs)
+test_race_drain_lat the drain race at tphy_wrlat 24, tphy_wrdata 7 (watermarks 1 / 0): trials of
+                    a write (whole or some beats), a second write and a read of its line at
+                    random delays, then a read-back from DRAM; random full and partial writes
+                    and one-line reads of four lines from every port; per offset -2 .. 8 of a
+                    grant from its line's WR on the DFI a checked second write and a strict
+                    read required (figures drain_lat_off<k>_*)
 =================== ===============================================================================
 
 ====================== ============================================================================
@@ -525,7 +537,10 @@ Race                                                            Where, strict-hi
 =============================================================== ================================
 a read that hits a write as that write drains to DRAM           test_race_drain:
                                                                 rd_during_drain (the read
-                                                                itself), also test_random
+                                                                itself), also test_random;
+                                                                test_race_drain_lat: per offset
+                                                                from the WR (write-latency
+                                                                section below)
 the refresh postponement limit reached while row hits pending   test_race_refresh:
                                                                 refresh_at_limit_row_hits_pending
                                                                 (a read waiting for the closed
@@ -545,6 +560,100 @@ an arbiter table switch during a read/write turnaround          test_race_table:
                                                                 read in flight within 8 cycles
                                                                 of the switch), test_random
 =============================================================== ================================
+
+Write latency range and the drain window
+----------------------------------------
+
+The DFI write path is checked by the PHY model and the DDR4 device model (``dv/model``): the
+device model expects dfi_wrdata_en on clocks T + tphy_wrlat .. T + tphy_wrlat + 3 of a WR at
+DRAM clock T, and the PHY model takes the data and mask of each enable tphy_wrdata clocks
+later (DFI specification, "Write Data Interface": tphy_wrlat from the write command to
+dfi_wrdata_en, tphy_wrdata from dfi_wrdata_en to dfi_wrdata; at the 1:4 ratio both count DFI
+PHY clocks, one per DRAM clock). Data on another clock lands in other beats of the burst or in
+none, so the read-back differs (reference model); an enable on another clock is flagged by the
+device model and ``fl_dfi_chk``. The model was read against those definitions and not changed;
+``test_model_ddr4.py::test_tphy_wrdata_delay`` covers the delay line on its own.
+
+test_wrlat_sweep runs traffic under six timing sets (reset set, 8 + 0, 8 + 7, 13 + 3, 24 + 7
+and 24 + 7 with CWL 20), each applied in self-refresh with the device model and the DFI checker
+switched at the same SRE. A line placed one core cycle early stays in the DFI data registers
+until the next line, so it is written correctly when the next WR is far away: every set must
+have WRs one core cycle apart (``wrlat_set<k>_wr_pairs``; doorbell-cam 18 to 27 per set,
+camera-soc 23 to 34).
+
+test_race_drain_lat times the drain race from the WR on the DFI at the largest write latency
+(24 + 7). Offset k of a grant from its line's WR on the DFI: the piece meets the write buffer
+(stage M, architecture document, "Idle row-hit read" budget) k + 2 cycles after the WR's drain
+request, so offsets -2 .. 8 cover the drain request cycle and the 10 cycles after it (the
+window between a WR and the read of its line grows to up to 8 cycles when the line is read
+just in time for the write latency). Per offset the test counts second writes whose line was
+then read strictly before its next write, and strict reads, and requires each above zero.
+Counts of one run on the RTL of commit c7a0bcd (checked second writes / all, strict reads /
+all), doorbell-cam: offset -2 5/14, 10/10; 0 7/10, 23/23; 4 15/21, 11/11; 8 7/10, 13/13
+(every offset between: at least 3 checked writes and 7 strict reads); camera-soc: -2 11/19,
+12/12; 0 11/16, 21/21; 4 11/19, 19/19; 8 6/17, 14/14 (every offset: at least 6 checked writes
+and 11 strict reads). Both tests pass in both configurations on that RTL (``dv/run.py -c
+doorbell_cam camera_soc -t test_wrlat_sweep,test_race_drain_lat``, at a machine load of 30 to
+40): doorbell-cam 7,569 and 10,009 simulated core cycles, camera-soc 6,965 and 6,325; wall
+time at that load 37 s and 68 s (doorbell-cam, test_race_drain 9 s in the same run), 159 s and
+173 s (camera-soc, the two side by side; test_race_drain 15 s for its 2,334 cycles in the same
+hour). The figure of about 60 s per test was not checked on an unloaded machine.
+
+Planted faults, each in a copy applied by ``dv/run.py -c doorbell_cam -t
+test_wrlat_sweep,test_race_drain_lat,test_race_drain --replace <copy>`` (one build each, RTL
+of commit c7a0bcd; test_race_drain shown for comparison):
+
+==================================== ===================== ===================== ================
+Fault                                test_wrlat_sweep      test_race_drain_lat   test_race_drain
+==================================== ===================== ===================== ================
+data one clock late (``data_offset`` fails (messages not    fails                 fails: strict
++ 1)                                 kept)                                       check
+data one clock early (- 1)           fails: strict check   fails: strict check   fails: strict
+                                                                                 check
+line placed one core cycle late      fails: device model,  fails: device model,  fails: strict
+(+ 4)                                partial mask with ECC partial mask with ECC check
+line placed one core cycle early     fails: strict check   fails: strict check   fails: strict
+(- 4)                                                                            check
+tphy_wrdata ignored (``data_offset`` fails: strict check   fails: strict check   passes
+= ``en_offset``)                     (set 8 + 7)
+data one clock late only when        fails: strict check   fails: device model,  passes
+tphy_wrdata > 0                      (set 8 + 7)           partial mask with ECC
+line FIFO one line short             passes (camera-soc:   passes (camera-soc:   passes
+(``WQ_DEPTH`` 5)                     below)                below)
+drain request (buffer read, line     fails: strict check   fails: fl_ddrc_bind   passes
+closed) one cycle after the WR, the  (set 8 + 0: the       a_wr_not_fill (the
+encoder pipeline following           direct line is late)  earlier version
+                                                           passed)
+drain request two cycles after the   fails: device model,  fails: fl_ddrc_bind   fails: strict
+WR, the pipeline following           partial mask with ECC a_wr_not_fill (a WR   check
+                                                           of an entry whose
+                                                           fill is wanted)
+merge into a line in the cycle of    passes                passes                passes
+its drain request (``drain_vec``
+left out of ``closed_vec``)
+merge into a line in the cycle after fails: strict check   fails: strict check   passes
+its drain request (``drained_reg``                         (read-back of a trial
+seen one cycle late)                                       line)
+merge into any drained line          fails: strict check   fails: strict check   fails: strict
+(``drained_reg`` and ``drain_vec``                                               check
+left out)
+==================================== ===================== ===================== ================
+
+The new tests add what test_race_drain does not see: tphy_wrdata above 0 (rows 5 and 6), a
+line closed one cycle after its WR (row 8: at the largest latency the bound checker finds the
+WR of an entry whose fill a read has just asked for, the hazard the DFI datapath page names
+under "When the buffer is read") and a merge one cycle after the drain request (row 11). The
+faults of the first four rows and of the last row were run with an earlier version of
+both tests (test_race_drain_lat with random traffic only, no trials; test_wrlat_sweep with the
+same sets and traffic); the others with the versions in the suite. The merge in the
+cycle of the drain request survives every test: the drain's strobes are taken one cycle after
+the request and its data with the pool bypass one cycle after the RAM read (write buffer unit
+page, "Data path and hazards"), so a merge in the request cycle is in the line that the WR
+writes; it was not proved equivalent. The line FIFO one line short needs more than five WRs in
+consecutive cycles at the largest latency with the data phase past phase 0 of its cycle:
+doorbell-cam's reset watermarks (6 / 2) and two bank groups give at most four. At camera-soc
+(watermarks 24 / 8, four bank groups) the same copy was run once: not finished when this page
+was written.
 
 Not covered yet
 ---------------
