@@ -618,8 +618,11 @@ tphy_wrdata ignored (``data_offset`` fails: strict check   fails: strict check  
 = ``en_offset``)                     (set 8 + 7)
 data one clock late only when        fails: strict check   fails: device model,  passes
 tphy_wrdata > 0                      (set 8 + 7)           partial mask with ECC
-line FIFO one line short             passes (camera-soc:   passes (camera-soc:   passes
-(``WQ_DEPTH`` 5)                     below)                below)
+line FIFO one line short             passes; camera-soc:   passes; camera-soc:   passes (also
+(``WQ_DEPTH`` 5)                     fails: fl_fifo_sync_  fails: fl_fifo_sync_  at camera-soc)
+                                     chk a_s_data_stable   chk a_s_data_stable
+                                     (push into the full   (push into the full
+                                     line FIFO)            line FIFO)
 drain request (buffer read, line     fails: strict check   fails: fl_ddrc_bind   passes
 closed) one cycle after the WR, the  (set 8 + 0: the       a_wr_not_fill (the
 encoder pipeline following           direct line is late)  earlier version
@@ -652,8 +655,9 @@ page, "Data path and hazards"), so a merge in the request cycle is in the line t
 writes; it was not proved equivalent. The line FIFO one line short needs more than five WRs in
 consecutive cycles at the largest latency with the data phase past phase 0 of its cycle:
 doorbell-cam's reset watermarks (6 / 2) and two bank groups give at most four. At camera-soc
-(watermarks 24 / 8, four bank groups) the same copy was run once: not finished when this page
-was written.
+(watermarks 24 / 8, four bank groups) the same copy fails both new tests on the line FIFO's
+bound checker (``dv/run.py -c camera_soc ... --replace``, one build); test_race_drain passes
+there too.
 
 Not covered yet
 ---------------
