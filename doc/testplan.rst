@@ -606,8 +606,8 @@ of commit c7a0bcd; test_race_drain shown for comparison):
 ==================================== ===================== ===================== ================
 Fault                                test_wrlat_sweep      test_race_drain_lat   test_race_drain
 ==================================== ===================== ===================== ================
-data one clock late (``data_offset`` fails (messages not    fails                 fails: strict
-+ 1)                                 kept)                                       check
+data one clock late (``data_offset`` fails: device model,  fails: device model,  fails: strict
++ 1)                                 partial mask with ECC partial mask with ECC check
 data one clock early (- 1)           fails: strict check   fails: strict check   fails: strict
                                                                                  check
 line placed one core cycle late      fails: device model,  fails: device model,  fails: strict
@@ -646,8 +646,7 @@ The new tests add what test_race_drain does not see: tphy_wrdata above 0 (rows 5
 line closed one cycle after its WR (row 8: at the largest latency the bound checker finds the
 WR of an entry whose fill a read has just asked for, the hazard the DFI datapath page names
 under "When the buffer is read") and a merge one cycle after the drain request (row 11). The
-faults of the first four rows and of the last row were run with an earlier version of
-both tests (test_race_drain_lat with random traffic only, no trials; test_wrlat_sweep with the
+faults of rows 2 to 4 were run with an earlier version of both tests (test_race_drain_lat with random traffic only, no trials; test_wrlat_sweep with the
 same sets and traffic); the others with the versions in the suite. The merge in the
 cycle of the drain request survives every test: the drain's strobes are taken one cycle after
 the request and its data with the pool bypass one cycle after the RAM read (write buffer unit
