@@ -642,21 +642,21 @@ merge into any drained line          fails: strict check   fails: strict check  
 left out)
 ==================================== ===================== ===================== ================
 
-The new tests add what test_race_drain does not see: tphy_wrdata above 0 (rows 5 and 6), a
-line closed one cycle after its WR (row 8: at the largest latency the bound checker finds the
-WR of an entry whose fill a read has just asked for, the hazard the DFI datapath page names
-under "When the buffer is read") and a merge one cycle after the drain request (row 11). The
-faults of rows 2 to 4 were run with an earlier version of both tests (test_race_drain_lat with random traffic only, no trials; test_wrlat_sweep with the
-same sets and traffic); the others with the versions in the suite. The merge in the
-cycle of the drain request survives every test: the drain's strobes are taken one cycle after
-the request and its data with the pool bypass one cycle after the RAM read (write buffer unit
-page, "Data path and hazards"), so a merge in the request cycle is in the line that the WR
-writes; it was not proved equivalent. The line FIFO one line short needs more than five WRs in
-consecutive cycles at the largest latency with the data phase past phase 0 of its cycle:
-doorbell-cam's reset watermarks (6 / 2) and two bank groups give at most four. At camera-soc
-(watermarks 24 / 8, four bank groups) the same copy fails both new tests on the line FIFO's
-bound checker (``dv/run.py -c camera_soc ... --replace``, one build); test_race_drain passes
-there too.
+The new tests add what test_race_drain does not see: tphy_wrdata above 0 (rows 5 and 6), a line
+closed one cycle after its WR (row 8: at the largest latency the bound checker finds the WR of
+an entry whose fill a read has just asked for, the hazard the DFI datapath page names under
+"When the buffer is read") and a merge one cycle after the drain request (row 11). The faults of
+rows 2 to 4 were run with an earlier version of both tests (test_race_drain_lat with random
+traffic only, no trials; test_wrlat_sweep with the same sets and traffic); the others with the
+versions in the suite. The merge in the cycle of the drain request survives every test: the
+drain's strobes are taken one cycle after the request and its data with the pool bypass one
+cycle after the RAM read (write buffer unit page, "Data path and hazards"), so a merge in the
+request cycle is in the line that the WR writes; it was not proved equivalent. The line FIFO one
+line short needs more than five WRs in consecutive cycles at the largest latency with the data
+phase past phase 0 of its cycle: doorbell-cam's reset watermarks (6 / 2) and two bank groups
+give at most four. At camera-soc (watermarks 24 / 8, four bank groups) the same copy fails both
+new tests on the line FIFO's bound checker (``dv/run.py -c camera_soc ... --replace``, one
+build); test_race_drain passes there too.
 
 Not covered yet
 ---------------
