@@ -156,6 +156,10 @@ TESTS = [
     # the ROB's RAM port); commands to a rank while the power manager blocks it.
     ("test_fwd_fifo_full", 721, CONFIGS),
     ("test_rank_block", 731, CONFIGS),
+    # DFI write latencies across the register map's range (tphy_wrlat, tphy_wrdata, CWL) and
+    # the drain race timed from the WR at the largest write latency.
+    ("test_wrlat_sweep", 721, CONFIGS),
+    ("test_race_drain_lat", 731, CONFIGS),
 ]
 # Tests too long for the per-landing suite, run by make test-long (not by .ci/run): the power
 # manager's idle counters saturated (2^24 idle cycles in self-refresh, about 31 minutes at
