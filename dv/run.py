@@ -149,6 +149,11 @@ TESTS = [
     # restarts.
     ("test_map_apply_next", 691, CONFIGS),
     ("test_freq_apply_list", 701, CONFIGS),
+    # Soak of those states mixed: random traffic on every port with a schedule drawn from the
+    # seed of gaps (power-down, self-refresh), quiesces, port resets, RREADY/BREADY held, row
+    # hits to the refresh limit, scrubbing and timing-set applies; two seeds.
+    ("test_state_soak", 721, CONFIGS),
+    ("test_state_soak_b", 722, CONFIGS),
 ]
 # Tests too long for the per-landing suite, run by make test-long (not by .ci/run): the power
 # manager's idle counters saturated (2^24 idle cycles in self-refresh, about 31 minutes at
