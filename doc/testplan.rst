@@ -423,6 +423,26 @@ test_qch_rmw             whole lines put in DRAM by a quiesce, then partial writ
                          accepted, never denied; a fill RD of every partial line before its WR;
                          at QACCEPTn low every rank in self-refresh and every line merged in
                          DRAM; read back after the wake
+test_state_soak          the states above mixed (also ``test_state_soak_b``, the suite's second
+                         seed): random traffic on every port (reads, full and partial writes, a
+                         region shared by all ports, several IDs, urgent reads) with a schedule
+                         drawn from the seed of gaps (power-down and self-refresh by CTRL.pd_en
+                         and sr_en), controller and port quiesces under traffic (accepted or
+                         denied), port resets, RREADY or BREADY held 300 to 4000 cycles, row-hit
+                         windows (refresh to its limit, tREFI 1600 nCK), the scrubber, and
+                         shadow timing sets applied at self-refresh (a gap forced if none comes),
+                         each at a random cycle and length, overlapping; PWR0, PWR1, SCRUB,
+                         REF.postpone_max and CTRL.cg_en drawn from the seed. Checked: every
+                         port that no event holds completes a transaction within 5000 cycles
+                         (cycle watchdog); an accepted quiesce holds (QACCEPTn low, no QDENY,
+                         nothing completes, every rank in self-refresh for the controller) and
+                         is answered within PWR0.q_timeout plus a margin; a timing apply raises
+                         timing_applied with the device model switched at the last rank's SRE
+                         and T_ACTIVE the new set; at the end every transaction not lost by a
+                         port reset answered with the model's data, every refresh deadline kept,
+                         the bound checkers silent, and each state reached (SRE, PDE,
+                         REF_STATUS at the limit in a row-hit window, every apply, a port reset
+                         with transactions open, every quiesce answered)
 ======================== ==========================================================================
 
 Cases of the clock-gate enables of the register file and the power manager (register file unit

@@ -10,7 +10,8 @@ allows it ("Per-port reset", "Quiesce and low power"):
   (FlEvQuiesce; PWR0.q_timeout drawn from the seed);
 - the reset of one port alone under traffic (FlEvPortReset): its open transactions are lost by
   rule, the rest of the controller runs on;
-- a master holding RREADY or BREADY low for long stretches (FlEvRespHold);
+- a master holding RREADY or BREADY low for long stretches (FlEvRespHold), some with a quiesce
+  of its port or of the controller requested during the hold (denied while reads are held);
 - row-hit traffic that drives refresh to its postponement limit (FlEvRowHits; tREFI 1600 nCK,
   REF.postpone_max drawn from the seed; a gap and a row-hit window exclude each other);
 - the background scrubber on (FlEvScrub);
@@ -25,8 +26,8 @@ every timing rule (its check to the last cycle), the bound AXI4, Q-channel and p
 checkers stayed silent (a failed assertion stops the simulation; the wrapper's arming flag is
 checked high), and each state of the schedule was reached: a self-refresh entry and a
 power-down entry, the refresh count at its postponement limit in a row-hit window (REF_STATUS),
-every timing set applied, a port reset with transactions open, and an answer (accept or deny)
-to every quiesce request."""
+every timing set applied and a port reset with transactions open (every quiesce request is
+answered, accept or deny, or its event fails at once)."""
 
 import cocotb
 import pyuvm
@@ -113,7 +114,7 @@ class FlStateSoakTest(FlBaseTest):
         if kind == "resp_hold":
             return r.randint(300, 4000)
         if kind == "row_hits":
-            return r.randint(self.tb.postpone + 2, self.tb.postpone + 4) * REFI_CYCLES
+            return r.randint(self.tb.postpone + 4, self.tb.postpone + 8) * REFI_CYCLES
         if kind == "scrub":
             return r.randint(1000, 6000)
         return r.randint(500, 3000)           # timing_apply: wait before a gap is forced
@@ -153,10 +154,11 @@ class FlStateSoakTest(FlBaseTest):
         await self.run_bursts(pre)
         traffic = FlSoakTraffic(self, regions, [self.row_lines(p) for p in range(n)])
         gap = FlEvGap(self, traffic)
-        events = [gap, FlEvQuiesce(self, traffic, self.q_timeout, controller=True),
-                  FlEvQuiesce(self, traffic, self.q_timeout, controller=False),
-                  FlEvPortReset(self, traffic),
-                  FlEvRespHold(self), FlEvRowHits(self, traffic, gap), FlEvScrub(self),
+        cq = FlEvQuiesce(self, traffic, self.q_timeout, controller=True)
+        pq = FlEvQuiesce(self, traffic, self.q_timeout, controller=False)
+        events = [gap, cq, pq, FlEvPortReset(self, traffic),
+                  FlEvRespHold(self, pq, cq, self.q_timeout), FlEvRowHits(self, traffic, gap),
+                  FlEvScrub(self),
                   FlEvTimingApply(self, gap, self.sr_idle + 1500)]
         self.events = events
         span = SPAN.get(cfg.name, 16000)
@@ -200,6 +202,7 @@ class FlStateSoakTest(FlBaseTest):
         figures = {
             "soak_span_cycles": self.c_span,
             "soak_bursts_completed": sum(self.traffic.done),
+            "soak_qch_in_holds": ev["resp_hold"].quiesces,
             "soak_ctrl_qch_accepted": cq.accepted, "soak_ctrl_qch_denied": cq.denied,
             "soak_port_qch_accepted": pq.accepted, "soak_port_qch_denied": pq.denied,
             "soak_port_resets": len(pr.log), "soak_port_reset_lost": pr.lost,
@@ -227,9 +230,5 @@ class FlStateSoakTest(FlBaseTest):
             missing.append(f"{ta.applied} timing sets applied of {COUNTS['timing_apply']}")
         if COUNTS["port_reset"] and not pr.under_traffic:
             missing.append("no port reset with transactions open")
-        for e in (cq, pq):
-            if e.accepted + e.denied != COUNTS[e.KIND]:
-                missing.append(f"{e.KIND}: {e.accepted + e.denied} answers to "
-                               f"{COUNTS[e.KIND]} requests")
         if missing:
             raise FlTestFailure("soak: states of the schedule not reached: " + "; ".join(missing))
