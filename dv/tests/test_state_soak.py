@@ -13,7 +13,9 @@ allows it ("Per-port reset", "Quiesce and low power"):
 - a master holding RREADY or BREADY low for long stretches (FlEvRespHold), some with a quiesce
   of its port or of the controller requested during the hold (denied while reads are held);
 - row-hit traffic that drives refresh to its postponement limit (FlEvRowHits; tREFI 1600 nCK,
-  REF.postpone_max drawn from the seed; a gap and a row-hit window exclude each other);
+  REF.postpone_max drawn from the seed; a gap and a row-hit window exclude each other), some
+  with a controller quiesce once refreshes are owed (self-refresh entered with a count to
+  carry);
 - the background scrubber on (FlEvScrub);
 - a shadow timing set applied at self-refresh (FlEvTimingApply), which asks for a gap of its
   own if the schedule gives no self-refresh in time.
@@ -77,7 +79,7 @@ class FlStateSoakTest(FlBaseTest):
         tb.regs[rm.PWR1] = self.sr_idle
         tb.regs[rm.SCRUB] = self.scrub_interval
         tb.timing["REFI"] = REFI
-        tb.postpone = r.randint(1, 3)
+        tb.postpone = r.randint(1, 4)
         tb.stall = 0.1
         tb.stall_run = 6
         span = SPAN.get(tb.cfg.name, 16000)
@@ -157,7 +159,7 @@ class FlStateSoakTest(FlBaseTest):
         cq = FlEvQuiesce(self, traffic, self.q_timeout, controller=True)
         pq = FlEvQuiesce(self, traffic, self.q_timeout, controller=False)
         events = [gap, cq, pq, FlEvPortReset(self, traffic),
-                  FlEvRespHold(self, pq, cq, self.q_timeout), FlEvRowHits(self, traffic, gap),
+                  FlEvRespHold(self, pq, cq, self.q_timeout), FlEvRowHits(self, traffic, gap, cq),
                   FlEvScrub(self),
                   FlEvTimingApply(self, gap, self.sr_idle + 1500)]
         self.events = events
@@ -203,6 +205,7 @@ class FlStateSoakTest(FlBaseTest):
             "soak_span_cycles": self.c_span,
             "soak_bursts_completed": sum(self.traffic.done),
             "soak_qch_in_holds": ev["resp_hold"].quiesces,
+            "soak_qch_in_row_windows": rh.quiesces,
             "soak_ctrl_qch_accepted": cq.accepted, "soak_ctrl_qch_denied": cq.denied,
             "soak_port_qch_accepted": pq.accepted, "soak_port_qch_denied": pq.denied,
             "soak_port_resets": len(pr.log), "soak_port_reset_lost": pr.lost,
