@@ -35,10 +35,16 @@ class FlSoakEvent:
 
     @contextlib.asynccontextmanager
     async def running(self, target):
-        """Holds the target's lock and marks the target active; gives the start cycle."""
+        """Holds the target's lock and marks the target active; gives the start cycle. The
+        start and the end are logged (the cycles of each event, for localizing a failure)."""
+        t = self.test
         async with self.lock(target):
             self.active.add(target)
+            c0 = t.now_cycles()
+            t.logger.info("soak: %s on %s from cycle %d", self.KIND, target, c0)
             try:
-                yield self.test.now_cycles()
+                yield c0
             finally:
                 self.active.discard(target)
+                t.logger.info("soak: %s on %s from cycle %d ends in cycle %d", self.KIND,
+                              target, c0, t.now_cycles())

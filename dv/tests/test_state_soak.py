@@ -187,6 +187,17 @@ class FlStateSoakTest(FlBaseTest):
         self.traffic = traffic
         self.wd = wd
 
+    def _report(self):
+        """Also on a failure: every event that has finished, with its outcome, and the events
+        running at the end (for localizing a failure to an event)."""
+        super()._report()
+        for e in getattr(self, "events", []):
+            for c, tg, what in e.log:
+                self.logger.info("event %s at cycle %d on %s: %s", e.KIND, c, tg, what)
+            if e.active:
+                self.logger.info("event %s running at the end on %s", e.KIND,
+                                 sorted(e.active, key=str))
+
     async def drain(self):
         await super().drain()
         self.final_checks()
@@ -196,9 +207,6 @@ class FlStateSoakTest(FlBaseTest):
         dev = self.dev
         dev.check_deadlines(4 * self.now_cycles() + 3)
         ev = {e.KIND: e for e in self.events}
-        for e in self.events:
-            for c, tg, what in e.log:
-                self.logger.info("event %s at cycle %d on %s: %s", e.KIND, c, tg, what)
         cq, pq, pr = ev["ctrl_qch"], ev["port_qch"], ev["port_reset"]
         rh, ta = ev["row_hits"], ev["timing_apply"]
         figures = {
