@@ -27,7 +27,7 @@ class FlEvPortReset(FlSoakEvent):
             open_n = len(sb.wq[p]) + sum(len(q) for q in sb.rq[p].values())
             lost = await t.port_reset(p, length)
             if not self.traffic.stop:
-                self.traffic.restart(p)
+                self.traffic.restart(p, fresh=True)
         self.lost += lost
         self.under_traffic += 1 if open_n else 0
         self.log.append((c0, p, f"{open_n} open, {lost} lost"))

@@ -6,8 +6,8 @@ post-apply list is needed. The shadow fields are written and CTRL.timing_apply i
 while some rank is awake; the device model takes the new set at the SRE that puts the last rank
 in self-refresh (how the apply is defined) and checks every later command against it. The
 self-refresh comes from the schedule (a gap, a controller quiesce) within `length` cycles, or
-else from a gap the event asks for (FORCE_GAP cycles). Checks: timing_applied within
-APPLY_WAIT cycles of the forced gap's start, the device model switched before it, pending
+else from a gap the event asks for (force_gap cycles). Checks: timing_applied before the end
+of the forced gap or APPLY_WAIT cycles after it, the device model switched before it, pending
 clear, T_ACTIVE of every changed field the new value."""
 
 import cocotb
@@ -74,13 +74,18 @@ class FlEvTimingApply(FlSoakEvent):
                     break
             forced = None
             if not done:
+                # The forced gap may wait for the gap lock (a row-hit window holds it): the
+                # apply must come within the gap or APPLY_WAIT cycles after its end.
                 self.forced += 1
                 forced = cocotb.start_soon(self.gap.run(None, self.force_gap))
-                for _ in range(APPLY_WAIT // POLL):
+                left = APPLY_WAIT
+                while left > 0:
                     await ClockCycles(t.dut.core_clk, POLL)
                     if await self._applied():
                         done = True
                         break
+                    if forced.done():
+                        left -= POLL
             c1 = t.now_cycles()
             if not done:
                 raise FlTestFailure(f"timing apply requested in cycle {c0}: IRQ_RAW."

@@ -8,7 +8,9 @@ between bursts. Two kinds of bursts, by the traffic's row_hits flag at the momen
   waits for every earlier one of the port to complete (so later reads must see earlier writes);
 - row hits (read share 0.9): a FIXED read of 16 beats at a line of the port's row (each beat
   a DRAM read of the line: AXI port unit page, "Read path"), or a whole-line INCR write of
-  random data to one, as in FlSeqRowHits."""
+  random data to one, as in FlSeqRowHits.
+With fresh_line set, the first write of the sequence is a whole-line write to that line (the
+first write after a port reset: see FlSoakTraffic.restart)."""
 
 from pyuvm import uvm_sequence
 
@@ -22,7 +24,8 @@ FIXED_BEATS = 16           # AMBA AXI4, A3.4.1: a FIXED burst has at most 16 bea
 
 class FlSeqSoak(uvm_sequence):
     def __init__(self, name="fl_seq_soak", gen=None, port=0, traffic=None, regions=(),
-                 row_lines=(), urgent_prob=0.0, ids=4, window=4, row_window=8, max_len=16):
+                 row_lines=(), urgent_prob=0.0, ids=4, window=4, row_window=8, max_len=16,
+                 fresh_line=None):
         super().__init__(name)
         self.gen = gen
         self.port = port
@@ -34,6 +37,7 @@ class FlSeqSoak(uvm_sequence):
         self.window = window
         self.row_window = row_window
         self.max_len = max_len
+        self.fresh_line = fresh_line
         self.n = 0
 
     def random_burst(self, kind):
@@ -62,7 +66,13 @@ class FlSeqSoak(uvm_sequence):
         while not (tr.stop or tr.gap):
             rows = tr.row_hits
             kind = "R" if r.random() < (0.9 if rows else 0.6) else "W"
-            b = self.row_burst(kind) if rows else self.random_burst(kind)
+            if kind == "W" and self.fresh_line is not None:
+                lb = self.gen.cfg.LINE_BYTES
+                b = self.gen.write(self.port, self.fresh_line,
+                                   bytes(r.getrandbits(8) for _ in range(lb)))
+                self.fresh_line = None
+            else:
+                b = self.row_burst(kind) if rows else self.random_burst(kind)
             if not rows and r.random() < WAIT_PROB:
                 for o in out:
                     await o.done.wait()

@@ -3,12 +3,22 @@ row_hits is set, reads and writes to the lines of one row of a bank of the port'
 keeps row hits queued so that refresh reaches its postponement limit). While gap is set the
 sequences end once their bursts have completed and no new one starts, so the controller goes
 idle. A port's loop can be stopped (cancelled, for a port reset) and restarted. Completed
-bursts are counted per port (scoreboard listener) for the progress watchdog."""
+bursts are counted per port (scoreboard listener) for the progress watchdog.
+
+After a port reset the grant monitor keeps the port's pieces not granted by then in a drain
+queue and takes a write grant of the line of the drain's next piece as that piece
+(FlGrantMonitor.port_reset: which pieces the core had taken is not visible). A new write to
+that line would be credited with the lost write's data; so the first write of a restarted port
+goes to a line of its own scratch region (SCRATCH), which no lost write touched: its grant
+ends the drain."""
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
 from .fl_seq_soak import FlSeqSoak
+
+SCRATCH = 0x80000          # port p's scratch lines: SCRATCH + p * SCRATCH_STEP, never read
+SCRATCH_STEP = 0x1000
 
 
 class FlSoakTraffic:
@@ -24,6 +34,7 @@ class FlSoakTraffic:
         self.idle = [False] * n
         self.tasks = [None] * n
         self.done = [0] * n
+        self.restarts = [0] * n
         test.sb.listeners.append(self._on_done)
 
     def _on_done(self, b):
@@ -39,9 +50,16 @@ class FlSoakTraffic:
             self.tasks[p].cancel()
             self.tasks[p] = None
 
-    def restart(self, p):
+    def restart(self, p, fresh=False):
+        """(Re)starts the loop of port p; fresh: after a port reset (first write to a scratch
+        line)."""
         self.halt(p)
-        self.tasks[p] = cocotb.start_soon(self._port(p))
+        line = None
+        if fresh:
+            lb = self.test.cfg.LINE_BYTES
+            line = SCRATCH + p * SCRATCH_STEP + (self.restarts[p] * lb) % SCRATCH_STEP
+            self.restarts[p] += 1
+        self.tasks[p] = cocotb.start_soon(self._port(p, line))
 
     def all_idle(self):
         return all(self.idle) and not self.test.sb.outstanding()
@@ -53,7 +71,7 @@ class FlSoakTraffic:
             if t is not None:
                 await t
 
-    async def _port(self, p):
+    async def _port(self, p, fresh_line=None):
         t = self.test
         seqr = t.env.agents[p].seqr
         ids = min(8, 1 << t.cfg.AXI_ID_W)
@@ -65,6 +83,8 @@ class FlSoakTraffic:
                 self.idle[p] = False
                 continue
             seq = FlSeqSoak("soak", gen=t.gen, port=p, traffic=self, regions=self.regions[p],
-                            row_lines=self.row_lines[p], urgent_prob=self.urgent_prob, ids=ids)
+                            row_lines=self.row_lines[p], urgent_prob=self.urgent_prob, ids=ids,
+                            fresh_line=fresh_line)
             await seq.start(seqr)
+            fresh_line = seq.fresh_line
         self.idle[p] = True
