@@ -5,7 +5,8 @@ top, each at a random cycle and of a random length, overlapping where the integr
 allows it ("Per-port reset", "Quiesce and low power"):
 
 - traffic gaps (FlEvGap), so that the ranks enter and leave power-down (CTRL.pd_en) and
-  self-refresh (CTRL.sr_en) by themselves; PWR0.pd_idle and PWR1.sr_idle drawn from the seed;
+  self-refresh (CTRL.sr_en) by themselves, some followed by short wakes (self-refresh entered
+  and left often); PWR0.pd_idle and PWR1.sr_idle drawn from the seed;
 - controller and per-port quiesce on the AMBA Q-channels, under traffic, accepted or denied
   (FlEvQuiesce; PWR0.q_timeout drawn from the seed);
 - the reset of one port alone under traffic (FlEvPortReset): its open transactions are lost by
@@ -155,7 +156,7 @@ class FlStateSoakTest(FlBaseTest):
                                         for o in range(0, OWN_SPAN, PRE_BURST)])]
         await self.run_bursts(pre)
         traffic = FlSoakTraffic(self, regions, [self.row_lines(p) for p in range(n)])
-        gap = FlEvGap(self, traffic)
+        gap = FlEvGap(self, traffic, sr_gap=self.sr_idle + 300)
         cq = FlEvQuiesce(self, traffic, self.q_timeout, controller=True)
         pq = FlEvQuiesce(self, traffic, self.q_timeout, controller=False)
         events = [gap, cq, pq, FlEvPortReset(self, traffic),
@@ -212,6 +213,7 @@ class FlStateSoakTest(FlBaseTest):
         figures = {
             "soak_span_cycles": self.c_span,
             "soak_bursts_completed": sum(self.traffic.done),
+            "soak_short_wakes": ev["gap"].short_wakes,
             "soak_qch_in_holds": ev["resp_hold"].quiesces,
             "soak_qch_in_row_windows": rh.quiesces,
             "soak_ctrl_qch_accepted": cq.accepted, "soak_ctrl_qch_denied": cq.denied,
