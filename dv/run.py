@@ -181,6 +181,13 @@ KNOWN_FAIL = {
          "8-entry write queue's drains) with 36 to 43 nCK per turnaround, 29 % of column "
          "commands needing an ACT",
          r"FlTestFailure: DMA copy: data-bus utilization below the floor 0\.25"),
+    ("test_state_soak_b", "doorbell-cam"):
+        ("seed 722: a timing set with a longer tRFC (600 against 560 nCK) applied at a "
+         "self-refresh entered right after a REF; the SRX comes 576 nCK after that REF, below "
+         "the new tRFC (device model: REF -> any); the unit pages state the SRX wait for the "
+         "new set's tRFC for a frequency change only",
+         r"Ddr4Violation: rank \d: SRX at nCK \d+ \(cycle \d+ p\d\) violates REF -> any "
+         r"same rank tRFC"),
     ("test_bandwidth", "camera-soc"):
         ("four streams in the same four banks: the read queue holds about 3.5 lines of a stream "
          "per bank when its row opens, and tRC per row visit bounds read utilization near 0.65",

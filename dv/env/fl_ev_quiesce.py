@@ -9,14 +9,25 @@ stopped (the port, or every port: a channel accepts only with nothing outstandin
 controller, every rank stays in self-refresh at the device model (it must be there from the
 accept on); then QREQn rises and QACCEPTn must rise within WAKE cycles. Denied: QREQn rises
 and QDENY must fall within WAKE cycles. The channel's ports are blocked for the watchdog while
-its request is open."""
+its request is open.
+
+Controller quiesce, refresh count across the self-refresh (refresh unit page, rule 2: the owed
+count is frozen from SRE to SRX, not cleared; register map, REF_STATUS): REF_STATUS is read in
+the hold (every rank in self-refresh) and again at once after every rank has left
+self-refresh at the wake; no REF can come before tXS after an SRX, so each rank's count must be
+at least its frozen count then (an interval that expires after the exit adds one). A rank
+still in self-refresh after WAKE cycles fails the event. The counts are kept (frozen, after)
+for the figures."""
 
 from cocotb.triggers import ClockCycles
+
+from dv.model import fl_regmap as rm
 
 from .fl_base_test import FlTestFailure
 from .fl_qch_util import all_sr, bit, until
 from .fl_soak_event import FlSoakEvent
 
+PENDING_W = 4              # REF_STATUS field width per rank
 MARGIN_CTRL = 2000
 MARGIN_PORT = 200
 WAKE = 2000
@@ -31,6 +42,7 @@ class FlEvQuiesce(FlSoakEvent):
         self.controller = controller
         self.accepted = 0
         self.denied = 0
+        self.ref_counts = []     # (frozen, after the exit) REF_STATUS pairs, controller
 
     def targets(self):
         return [None] if self.controller else self.ports()
@@ -68,9 +80,11 @@ class FlEvQuiesce(FlSoakEvent):
             else:
                 self.accepted += 1
                 out = "accepted"
-                await self._hold(p, c1, length, accept_n, deny, what)
+                frozen = await self._hold(p, c1, length, accept_n, deny, what)
                 req(True)
                 await until(t, accept_n, WAKE, f"QACCEPTn rise of {what}")
+                if self.controller:
+                    await self._check_ref_count(frozen)
         self.log.append((c0, p, f"{out} after {c1 - c0} cycles"))
         return out
 
@@ -88,3 +102,23 @@ class FlEvQuiesce(FlSoakEvent):
         if n:
             raise FlTestFailure(f"{what}: {n} transactions completed while quiesced (accepted "
                                 f"in cycle {c1}, so nothing was outstanding)")
+        return await self._ref_status() if self.controller else None
+
+    async def _ref_status(self):
+        st = await self.test.apb.read(rm.REF_STATUS)
+        mask = (1 << PENDING_W) - 1
+        return [(st >> (PENDING_W * r)) & mask for r in range(self.test.cfg.NUM_RANKS)]
+
+    async def _check_ref_count(self, frozen):
+        t = self.test
+        await until(t, lambda: not any(rk.state == "self-refresh" for rk in t.dev.ranks), WAKE,
+                    "every rank out of self-refresh after the controller's wake")
+        c = t.now_cycles()
+        after = await self._ref_status()
+        self.ref_counts.append((frozen, after))
+        low = [r for r in range(len(after)) if after[r] < frozen[r]]
+        if low:
+            raise FlTestFailure(f"REF_STATUS after the wake (every rank out of self-refresh in "
+                                f"cycle {c}): {after}, below the counts frozen in "
+                                f"self-refresh {frozen} for rank {low} (refresh unit page, rule "
+                                f"2: frozen, not cleared)")

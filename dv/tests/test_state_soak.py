@@ -27,7 +27,8 @@ WATCH_CYCLES core cycles. At the end: every transaction not lost by a port reset
 with the reference model's data (scoreboard), the device model kept every refresh deadline and
 every timing rule (its check to the last cycle), the bound AXI4, Q-channel and port-reset
 checkers stayed silent (a failed assertion stops the simulation; the wrapper's arming flag is
-checked high), and each state of the schedule was reached: a self-refresh entry and a
+checked high), the refresh count read in each accepted controller quiesce not lower after the
+wake (FlEvQuiesce), and each state of the schedule was reached: a self-refresh entry and a
 power-down entry, the refresh count at its postponement limit in a row-hit window (REF_STATUS),
 every timing set applied and a port reset with transactions open (every quiesce request is
 answered, accept or deny, or its event fails at once)."""
@@ -216,6 +217,7 @@ class FlStateSoakTest(FlBaseTest):
             "soak_short_wakes": ev["gap"].short_wakes,
             "soak_qch_in_holds": ev["resp_hold"].quiesces,
             "soak_qch_in_row_windows": rh.quiesces,
+            "soak_sr_with_refresh_owed": sum(1 for f, _ in cq.ref_counts if any(f)),
             "soak_ctrl_qch_accepted": cq.accepted, "soak_ctrl_qch_denied": cq.denied,
             "soak_port_qch_accepted": pq.accepted, "soak_port_qch_denied": pq.denied,
             "soak_port_resets": len(pr.log), "soak_port_reset_lost": pr.lost,
