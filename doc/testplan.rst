@@ -426,23 +426,27 @@ test_qch_rmw             whole lines put in DRAM by a quiesce, then partial writ
 test_state_soak          the states above mixed (also ``test_state_soak_b``, the suite's second
                          seed): random traffic on every port (reads, full and partial writes, a
                          region shared by all ports, several IDs, urgent reads) with a schedule
-                         drawn from the seed of gaps (power-down and self-refresh by CTRL.pd_en
-                         and sr_en), controller and port quiesces under traffic (accepted or
-                         denied), port resets, RREADY or BREADY held 300 to 4000 cycles, row-hit
-                         windows (refresh to its limit, tREFI 1600 nCK), the scrubber, and
-                         shadow timing sets applied at self-refresh (a gap forced if none comes),
-                         each at a random cycle and length, overlapping; PWR0, PWR1, SCRUB,
-                         REF.postpone_max and CTRL.cg_en drawn from the seed. Checked: every
-                         port that no event holds completes a transaction within 5000 cycles
-                         (cycle watchdog); an accepted quiesce holds (QACCEPTn low, no QDENY,
-                         nothing completes, every rank in self-refresh for the controller) and
-                         is answered within PWR0.q_timeout plus a margin; a timing apply raises
-                         timing_applied with the device model switched at the last rank's SRE
-                         and T_ACTIVE the new set; at the end every transaction not lost by a
-                         port reset answered with the model's data, every refresh deadline kept,
-                         the bound checkers silent, and each state reached (SRE, PDE,
-                         REF_STATUS at the limit in a row-hit window, every apply, a port reset
-                         with transactions open, every quiesce answered)
+                         drawn from the seed of gaps (power-down and self-refresh by CTRL.pd_en and
+                         sr_en; some followed by short wakes, self-refresh entered and left often),
+                         controller and port quiesces under traffic (accepted or denied), port
+                         resets (the port's first write after its reset to a scratch line, so that
+                         the grant monitor's write drain is unambiguous), RREADY or BREADY held 300
+                         to 4000 cycles, row-hit windows (refresh to its limit, tREFI 1600 nCK,
+                         extended until REF_STATUS shows the limit), the scrubber, and shadow timing
+                         sets applied at self-refresh (a gap forced if none comes), each at a random
+                         cycle and length, overlapping; some quiesces requested inside a
+                         RREADY/BREADY hold (denials) or inside a row-hit window once refreshes are
+                         owed; PWR0, PWR1, SCRUB, REF.postpone_max (1 to 4) and CTRL.cg_en drawn
+                         from the seed. Checked: every port that no event holds completes a
+                         transaction within 5000 cycles (cycle watchdog); an accepted quiesce holds
+                         (QACCEPTn low, no QDENY, nothing completes, every rank in self-refresh for
+                         the controller) and every request is answered within PWR0.q_timeout plus a
+                         margin; a timing apply raises timing_applied with the device model switched
+                         at the last rank's SRE and T_ACTIVE the new set; at the end every
+                         transaction not lost by a port reset answered with the model's data, every
+                         refresh deadline and extra REF after an exit kept (device model), the bound
+                         checkers silent, and each state reached (SRE, PDE, REF_STATUS at the limit
+                         in a row-hit window, every apply, a port reset with transactions open)
 ======================== ==========================================================================
 
 Cases of the clock-gate enables of the register file and the power manager (register file unit
@@ -986,3 +990,73 @@ seed):
   (fl_ddrc), and both together: the accepted quiesce still found every partial line merged in
   DRAM (another condition keeps the self-refresh entry behind the queued writes; not
   localized).
+
+State soak (``test_state_soak``, ``test_state_soak_b``) on the RTL of commit c7a0bcd, one
+simulation per seed (``dv/run.py -c <config> -t test_state_soak --seed <seed> --no-model-tests``;
+the suite's two seeds by ``-t test_state_soak,test_state_soak_b``), on a shared 8-core machine at
+a load of 30 to 40: 37,000 to 47,000 core cycles and 80 to 190 s a passing seed at
+doorbell-cam, 27,000 to 39,000 cycles and 240 to 590 s at camera-soc.
+
+- Suite seeds: camera-soc 721 and 722 pass; doorbell-cam 721 passes, 722 fails (known failure,
+  below). Figures of the passing runs, camera-soc 721, 722 and doorbell-cam 721: 802, 1,559
+  and 482 bursts checked; controller quiesces accepted and denied 2 and 1, 3 and 2, 5 and 0,
+  with the refresh count owed at the self-refresh of 1, 3 and 0 of the accepted ones (checked
+  across the wake); port quiesces 4 and 1, 3 and 1, 4 and 2; 3 port resets each (8, 4 and 15
+  transactions lost by rule); the refresh count at its limit in both row-hit windows; both
+  timing sets applied; 9, 7 and 10 short wakes; 27, 31 and 15 SRE; 44, 24 and 26 PDE; longest
+  wait of a port that no event held for a completion 450 cycles in each (soak_* figures).
+- Further seeds: doorbell-cam 3 and 4 pass, 5 and 6 fail; camera-soc 4, 5 and 6 pass, 3
+  fails. The three failures are the scrubber finding below.
+- Finding (scrubber in a controller quiesce): with CTRL.cg_en = 0 and CTRL.scrub_en = 1 the
+  controller's quiesce does not keep the DRAM in self-refresh. The unit clock is not gated
+  then, and the scrubber (``fl_scrub``, no stop input) goes on reading: its next read is
+  granted in Q_STOPPED and wakes a rank while QACCEPTn is low (power manager unit page: the
+  channel is done "when all ranks are in self-refresh and none is leaving it"; integration
+  guide: in a controller quiesce "the ranks enter self-refresh and the request-side clocks
+  stop"). doorbell-cam seed 6: QACCEPTn low from cycle 18317 (SRE at nCK 73624), CTRL.scrub_en
+  written in cycle 18854 (SCRUB.interval 16), SRX at nCK 75528 (cycle 18882) with QREQn still
+  low; seed 5: QACCEPTn low from cycle 12277, scrub_en written in cycle 13289 (interval 8), a
+  rank awake in cycle 13327; camera-soc seed 3: QACCEPTn low
+  from cycle 4630, scrub_en in cycle 4988 (interval 8), rank 0 awake in cycle 5020. Seeds
+  with CTRL.cg_en = 1 (the scrubber's clock stops in the quiesce) do not show it. Reproduce:
+  ``FL_TRACE_CMDS=1 python dv/run.py -c doorbell_cam -t test_state_soak --seed 6
+  --no-model-tests`` (the log gives each event's start and end cycle; FL_TRACE_CMDS adds the
+  device model's command log).
+- Finding (timing apply in a short self-refresh), the known failure of doorbell-cam seed 722:
+  a timing apply is pending (the soak's second set: tRFC 600 instead of 560 nCK, and longer row
+  timings); a REF at nCK 66556 (cycle 16639), the automatic SRE after the old set's tRFC, the
+  set applied there (the device model switches to it at that SRE), and the SRX 16 nCK later,
+  at nCK 67132 (cycle 16783), 576 nCK after the REF: the device model flags REF -> any below
+  the new tRFC. The power manager page states the SRX wait for the new set's tRFC since the
+  last REF for a frequency change ("Timings across the change") and says the SRE already waits
+  for the same bounds otherwise, which does not hold when an apply in the self-refresh
+  lengthens tRFC. Seen at the same place with the planted "no extra REF" copy below; not
+  localized further. Reproduce: ``python dv/run.py -c doorbell_cam -t test_state_soak_b
+  --no-model-tests`` (or ``-t test_state_soak --seed 722``).
+- Found in the test and fixed: after a port reset the grant monitor
+  (``FlGrantMonitor.port_reset``) takes a write grant of the line of its drain queue's next
+  piece as that (lost) piece; a new write of the reset port to that line (likely in a row-hit
+  window, 16 lines a port) was then checked against the lost write's data, and a later read of
+  the line failed the strict check (seen at doorbell-cam seed 721 with a planted refresh fault:
+  a FIXED read of port 1 at cycle 29100). The restarted port's first write now goes to a
+  scratch line; with that, the same seed and copy pass. The write drain itself keeps the
+  ambiguity for the other tests.
+
+Planted faults of the soak (copies, ``dv/run.py --replace``, doorbell-cam, seeds 721 and 722):
+
+- fl_axi_port_rd: an R beat taken from the beat builder while the R FIFO is full is dropped
+  (``r_ready`` tied high): caught at both seeds (scoreboard: a wrong beat of a port whose R was
+  held back).
+- fl_refresh: the owed refresh count cleared at each self-refresh exit: not caught at
+  doorbell-cam (721 passes, 722 fails with the known failure above only; seeds 3 to 6 of an
+  earlier version of the test passed or failed with the scrubber finding only). The device
+  model counts refreshes as JESD79-4 "Refresh Command" does and credits the extra REF after
+  every exit as pulled in (up to eight), so the count dropped at an exit (at most the limit
+  minus one) is covered by that credit after a few exits; and the REF_STATUS check across a
+  controller quiesce needs a self-refresh entered with refreshes owed, which no accepted
+  quiesce of doorbell-cam 721 had (the drain pays them first). test_sr_refresh_debt and
+  test_rready_hold_lp also pass with this copy. camera-soc seed 721: RESULTS_FREF_CS.
+- fl_refresh: no extra REF after a self-refresh exit: not caught at 721 (passes); 722 fails
+  with the tRFC finding above (earlier version of the test). The awake periods of the short
+  wakes (traffic, drain, then PWR1.sr_idle of 150 to 400 cycles) mostly span a refresh
+  interval (400 cycles), so an owed REF comes before the next entry anyway.
