@@ -1055,7 +1055,11 @@ Planted faults of the soak (copies, ``dv/run.py --replace``, doorbell-cam, seeds
   minus one) is covered by that credit after a few exits; and the REF_STATUS check across a
   controller quiesce needs a self-refresh entered with refreshes owed, which no accepted
   quiesce of doorbell-cam 721 had (the drain pays them first). test_sr_refresh_debt and
-  test_rready_hold_lp also pass with this copy. camera-soc seed 721: RESULTS_FREF_CS.
+  test_rready_hold_lp also pass with this copy. camera-soc seeds 721 and 722 (their own build
+  of the copy): caught by the REF_STATUS check, REF_STATUS [0, 0] after the wake of a
+  controller quiesce (every rank out of self-refresh in cycle 8934, and 5894) against [1, 1]
+  (and [1, 2]) frozen in the self-refresh; the unmodified design passes both seeds with the
+  check run with refreshes owed once (721) and three times (722).
 - fl_refresh: no extra REF after a self-refresh exit: not caught at 721 (passes); 722 fails
   with the tRFC finding above (earlier version of the test). The awake periods of the short
   wakes (traffic, drain, then PWR1.sr_idle of 150 to 400 cycles) mostly span a refresh
