@@ -1046,7 +1046,7 @@ Planted faults of the soak (copies, ``dv/run.py --replace``, doorbell-cam, seeds
 
 - fl_axi_port_rd: an R beat taken from the beat builder while the R FIFO is full is dropped
   (``r_ready`` tied high): caught at both seeds (scoreboard: a wrong beat of a port whose R was
-  held back).
+  held back; test of commit 82d2cca).
 - fl_refresh: the owed refresh count cleared at each self-refresh exit: not caught at
   doorbell-cam (721 passes, 722 fails with the known failure above only; seeds 3 to 6 of an
   earlier version of the test passed or failed with the scrubber finding only). The device
@@ -1060,7 +1060,8 @@ Planted faults of the soak (copies, ``dv/run.py --replace``, doorbell-cam, seeds
   controller quiesce (every rank out of self-refresh in cycle 8934, and 5894) against [1, 1]
   (and [1, 2]) frozen in the self-refresh; the unmodified design passes both seeds with the
   check run with refreshes owed once (721) and three times (722).
-- fl_refresh: no extra REF after a self-refresh exit: not caught at 721 (passes); 722 fails
-  with the tRFC finding above (earlier version of the test). The awake periods of the short
+- fl_refresh: no extra REF after a self-refresh exit: not caught (721 and 722 pass with the
+  test of commit 82d2cca, before the REF_STATUS check; an earlier version failed at 722 with the
+  tRFC finding above). The awake periods of the short
   wakes (traffic, drain, then PWR1.sr_idle of 150 to 400 cycles) mostly span a refresh
   interval (400 cycles), so an owed REF comes before the next entry anyway.
