@@ -160,6 +160,11 @@ TESTS = [
     # the drain race timed from the WR at the largest write latency.
     ("test_wrlat_sweep", 721, CONFIGS),
     ("test_race_drain_lat", 731, CONFIGS),
+    # Soak of those states mixed: random traffic on every port with a schedule drawn from the
+    # seed of gaps (power-down, self-refresh), quiesces, port resets, RREADY/BREADY held, row
+    # hits to the refresh limit, scrubbing and timing-set applies; two seeds.
+    ("test_state_soak", 721, CONFIGS),
+    ("test_state_soak_b", 722, CONFIGS),
 ]
 # Tests too long for the per-landing suite, run by make test-long (not by .ci/run): the power
 # manager's idle counters saturated (2^24 idle cycles in self-refresh, about 31 minutes at
@@ -187,6 +192,13 @@ KNOWN_FAIL = {
          "8-entry write queue's drains) with 36 to 43 nCK per turnaround, 29 % of column "
          "commands needing an ACT",
          r"FlTestFailure: DMA copy: data-bus utilization below the floor 0\.25"),
+    ("test_state_soak_b", "doorbell-cam"):
+        ("seed 722: a timing set with a longer tRFC (600 against 560 nCK) applied at a "
+         "self-refresh entered right after a REF; the SRX comes 576 nCK after that REF, below "
+         "the new tRFC (device model: REF -> any); the unit pages state the SRX wait for the "
+         "new set's tRFC for a frequency change only",
+         r"Ddr4Violation: rank \d: SRX at nCK \d+ \(cycle \d+ p\d\) violates REF -> any "
+         r"same rank tRFC"),
     ("test_bandwidth", "camera-soc"):
         ("four streams in the same four banks: the read queue holds about 3.5 lines of a stream "
          "per bank when its row opens, and tRC per row visit bounds read utilization near 0.65",
