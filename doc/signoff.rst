@@ -317,6 +317,41 @@ the RTL of commit 56b78ac (the sign-off scripts changed after it, the RTL did no
    about 6 hours at the load of that run. Placement of 600,000 cells needs about 18 GB, which
    does not fit beside the two layout runs on this 23 GB machine. Not started.
 
+``make pnr`` on the RTL of this tree (doorbell-cam, the budgets of this tree, NUM_CORES=2 or 3)
+   Third attempt. Unit lists side by side from a copy of the tree (up to four at once, beside
+   other simulations; load 20 to 40 on 8 cores). Every unit now places its clock pin alone
+   (``syn/unit/clock_pin.tcl``, ``PRE_IO_PLACEMENT_TCL`` of ``syn/unit/config.mk``): the two
+   router DRC violations that ``fl_init`` kept in both earlier attempts, and the same two
+   that ``fl_refresh`` showed in this one, were Metal Spacing on M4 between the clock net
+   and the data pins placed on the tracks beside the clock pin. The budget files were
+   regenerated first (``make -C syn budgets``: ``fl_power`` and ``fl_regs`` had a ``test_en``
+   port without a budget and stopped in synthesis). Routed and passing in this attempt
+   (``syn/report.py routed``: every net routed, router DRC report empty, setup and hold met
+   at WC and BC; worst slack in ps; flow minutes from the flow's logs):
+
+   ================================ ======= ======= ========== ========== ======== ======== ====
+   Unit                             cells   flops   setup WC   setup BC   hold WC  hold BC  min
+   ================================ ======= ======= ========== ========== ======== ======== ====
+   fl_rdq                           2,798   387     +285.1     +456.6     +63.2    +12.2    43
+   fl_init                          3,058   153     +747.1     +966.3     +62.7    +16.1    42
+   fl_power                         1,353   218     +627.7     +933.0     +30.3    +13.5    24
+   fl_arb_bw                        1,819   145     +395.9     +518.4     +63.0    +14.3    27
+   fl_bank                          20,074  1,638   +664.4     +975.7     +46.1    +7.8     116
+   fl_axi_port (one of two ports)   23,299  4,455   +526.4     +793.7     +51.1    +3.0     149
+   ================================ ======= ======= ========== ========== ======== ======== ====
+
+   ``fl_rdq`` and ``fl_init`` ran on the budget files before the regeneration: ``fl_rdq``'s
+   file did not change, ``fl_init``'s one output budget became 30 ps looser. ``fl_power``'s
+   result files were removed before this page was written (its figures are the report's line
+   as printed then). With the six units of the 6d75c21 attempt whose RTL has not changed
+   (``fl_arb_admit``, ``fl_scrub``, both address mappers, ``fl_wrq``, ``fl_arb``; the new
+   budgets of ``fl_scrub`` are looser), 12 of the 18 units have a passing layout of this
+   tree's RTL. ``fl_refresh`` (its RTL changed after 6d75c21; the run with the clock pin used
+   a budget file 900 ps looser on ``ref_force`` than the regenerated one and is not counted),
+   ``fl_regs`` and ``fl_sched`` were in the flow when this entry was written; ``fl_dfi``,
+   ``fl_rob`` and ``fl_wbuf`` were started on RTL that did not land and stopped. The target
+   fails: 6 units without a routed result of this tree.
+
 ``make pnr`` on the RTL of commit 6d75c21 (doorbell-cam, that commit's budgets, NUM_CORES=2)
    Two unit lists side by side from a copy of that commit (a third for a re-run and two more
    units later), started 23:24 UTC; every run was paused (SIGSTOP) while the two ``.ci/run``

@@ -282,6 +282,13 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
   forced REF could also split an urgent burst whose lines were queued (204.0); a refresh hold
   now waits for them. In the 2x and 4x fine-granularity modes the target holds
   (`test_perf_urgent_fgr`). Two attempts; the 1x miss is listed.
+- `test_state_soak_b` (doorbell-cam, seed 722 of the state soak): a timing set with a longer
+  tRFC (600 against 560 nCK) applied at a self-refresh entered 560 nCK after a REF, and the
+  SRX 16 nCK later, 576 nCK after the REF: the device model judges that REF by the new set's
+  tRFC. JESD79-4 ("Refresh Command", "Self-Refresh Operation") makes the refresh complete
+  before the SRE, so the model rule is likely too strict there (a model that judges a REF by
+  the set in force when it was issued, and a directed test of the case, were written and not
+  landed); whether the controller must also wait is not decided.
 - `test_perf_dma` (doorbell-cam): a DMA copy between two regions in the same banks reaches
   data-bus utilization 0.22 to 0.24 against the test's floor of 0.25 (3.5 to 3.8 bytes per
   core cycle; camera-soc passes at 11.0 to 11.4): the read/write direction switches every 6 to
@@ -293,16 +300,35 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
 
 Built but not landed, not built, or limits found:
 
-- Sign-off: `make pnr` fails, after two attempts (commits 32a03c0/7421e85 and 6d75c21; in
-  `doc/signoff.rst`). On the RTL of 6d75c21 eight of the 18 doorbell-cam units routed and
-  passed (every net routed, no DRC violation, setup and hold met at WC and BC, worst hold
-  +11.9 ps at BC): fl_arb_admit, fl_refresh, fl_scrub, both address mappers, fl_arb_bw,
-  fl_wrq, fl_arb; fl_init routed with two router DRC violations left (as in the first
-  attempt; timing met), fl_bank was stopped in detailed routing, and the write buffer, ROB,
-  scheduler, DFI datapath, AXI port, read queue, power manager and register file were not
-  finished (about an hour each with two cores, more for the large ones). Of the eight,
-  fl_refresh has changed since. `make synth` (camera-soc whole) was not run: estimated 6 hours
-  of synthesis at the machine's load and about 18 GB for placement; the scheduler alone at
+- Scrubber during a controller quiesce (found by `test_state_soak`, doorbell-cam seeds 5 and
+  6, camera-soc seed 3; not fixed in this tree): with CTRL.cg_en = 0 the unit clock keeps
+  running in Q_STOPPED, the scrubber (no stop input) starts its next read, and the power
+  manager takes a rank out of self-refresh while QACCEPTn is low. Software that quiesces the
+  controller with CTRL.cg_en = 0 should clear CTRL.scrub_en first. A hold from the power
+  manager (no new scrub read from the quiesce request to the wake, and during a frequency
+  change) was built and not landed, with the changes below.
+- Built and not landed: clock gates of the interrupt block and the Q-channel state machines,
+  the DFI datapath reading write data from the write buffer just in time for the write latency
+  (line indexes instead of a 6-line FIFO of encoded lines: `fl_dfi_wr` 2,822 to 714 flop bits
+  at doorbell-cam), the forward credit and forward release registered (the forward handshake's
+  3040 ps boundary path to 1300 ps in the estimate), the scrubber's quiesce hold, and a timing
+  set applied only while no rank is leaving self-refresh. Their merged tree passed the
+  doorbell-cam suite, but its `.ci/run` failed two camera-soc tests that pass here:
+  `test_freq_switch` (seed 461: no response for 20,000 core cycles with 26 transactions
+  outstanding after the first frequency change) and `test_rready_hold_lp` (the controller
+  quiesce after the release denied: one rank never entered self-refresh, its ZQCS after the
+  exit not issued before the time-out), and `test_state_soak_b` at camera-soc with its
+  schedule shortened. Not localized to one of the changes.
+
+- Sign-off: `make pnr` fails, after three attempts (commits 32a03c0/7421e85, 6d75c21 and
+  this tree; `doc/signoff.rst`). 12 of the 18 doorbell-cam units have a passing layout of
+  this tree's RTL (every net routed, no router DRC violation, setup and hold met at WC and
+  BC): fl_arb_admit, fl_scrub, both address mappers, fl_wrq and fl_arb (6d75c21, RTL
+  unchanged since), fl_rdq, fl_init (its two DRC violations were the clock pin's neighbours;
+  the clock pin is now placed alone), fl_power, fl_arb_bw, fl_bank (20,074 cells, 116
+  minutes) and fl_axi_port (23,299 cells, 149 minutes). Not finished: fl_refresh, fl_regs,
+  fl_sched (in the flow when this was written), fl_dfi, fl_rob and fl_wbuf. `make synth`
+  (camera-soc whole) was not run: estimated 6 hours of synthesis at the machine's load and about 18 GB for placement; the scheduler alone at
   camera-soc went through hierarchical synthesis (90 minutes, 151,262 cells) and missed its
   unit input budgets by 452 ps without wires (input registered since, not re-timed), with
   +74 ps flop to flop; it has no timing after placement. The unit I/O budgets are estimates
@@ -331,9 +357,9 @@ Built but not landed, not built, or limits found:
   ECC-encoded lines (about 2,100 flops at doorbell-cam, 3,900 at camera-soc) where a write
   buffer read timed to the write latency would need none (not built). In in-order mode a fill
   RD is still served with the writes. The ROB forward FIFO went from 8 to 6 lines on the write
-  buffer's two-cycle forward latency; a planted copy with one cycle assumed (5 lines) passed
-  test_race_drain, test_wbuf_perf, test_fill_wait and test_random at doorbell-cam, so no
-  top-level test checks that sizing (the forward credit never falls in them).
+  buffer's two-cycle forward latency; `test_fwd_fifo_full` fills it (6 lines in 3 of its 42
+  rounds at doorbell-cam, a small margin there; 25 at camera-soc) and a planted copy sized for
+  one cycle (5 lines) fails it at both configurations (`a_fwd_no_overrun`).
 - Single-beat writes at doorbell-cam run at one per 2.0 core cycles: the 4 outstanding writes
   of a port against the AW-to-B round trip (20 ns per 4 bursts, measured per stage in
   `doc/units/axi_port.rst`); shortening it needs the AW and W pop in one cycle or fewer
@@ -365,19 +391,27 @@ Built but not landed, not built, or limits found:
   is kept by completing the group before every low-power entry, `doc/units/refresh.rst`).
 - Frequency change: a PHY still not ready after the time-out raises phy_lost, the ports
   reopen and the ranks stay in self-refresh until the PHY is back.
-- DFI datapath: tphy_wrdata above 0 has not been run in a top-level traffic test; a timing set
-  with CL below CWL is not refused (its read ODT would start too late).
+- DFI datapath: a timing set with CL below CWL is not refused (its read ODT would start too
+  late). `test_wrlat_sweep` runs the write latency range (tphy_wrdata up to 7); the line write
+  FIFO's depth is not reached at doorbell-cam (a copy one line short is caught at camera-soc
+  only), and a merge into a line in the cycle of its drain request is caught by no test
+  (harmless while the data is read at the WR, not proved).
 - Device model: ODT high outside the required windows is not flagged; non-target termination
   during writes follows the programmed map without a JEDEC rule to check it against.
 - Verification: same-address order is checked on read data by grant order, not on the DFI
   command order. The read admission is proved formally for two requesters with a ROB of 4
   lines and three with a ROB of 2 only (larger sizes did not complete); the configurations' sizes are checked in
   simulation by its bound SVA. Every bound checker property of `doc/testplan.rst`'s list was
-  shown failing by a planted fault except `fl_wbuf_chk` `a_fwd_credit` (shown failing only in
-  the write buffer's unit testbench, which binds it; no top-level test lowers the forward
-  credit) and `a_cap` (a grant over the cap fails `a_cap_grant` first). The scheduler's
-  `rank_block` input tied low passes `test_power` at doorbell-cam (the bank machines' own
-  low-power flags keep commands away; no checker watches `rank_block`).
+  shown failing by a planted fault except `a_cap` (a grant over the cap fails `a_cap_grant`
+  first); `fl_wbuf_chk` `a_fwd_credit` fails in `test_fwd_fifo_full` on a write buffer that
+  ignores the credit. `fl_sched_chk` holds the power manager's rank block (`test_rank_block`
+  catches a scheduler that ignores it), but the scheduler checks the block in its candidate
+  stage and again in its pick, and a fault that removes one of the two is hidden by the
+  other (three such copies passed). The state soak does not catch an owed refresh count
+  cleared at a self-refresh exit at doorbell-cam (caught at camera-soc) nor a missing extra
+  REF after an exit. The grant monitor, after a port reset, can credit a new write to the
+  line of a lost write still in its drain queue (false data errors; `test_state_soak` sends a
+  reset port's first write to a scratch line).
 - Register description: the generated C header and IP-XACT carry camera-soc reset values only;
   IP-XACT shows write-1-to-pulse fields as read-write volatile; `test_regmap_rdl` does not check
   reserved bits.
