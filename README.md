@@ -282,6 +282,12 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
   forced REF could also split an urgent burst whose lines were queued (204.0); a refresh hold
   now waits for them. In the 2x and 4x fine-granularity modes the target holds
   (`test_perf_urgent_fgr`). Two attempts; the 1x miss is listed.
+- `test_state_soak` (doorbell-cam, seed 721): after port 0's reset inside a controller
+  quiesce (cycle 21803) the R data of a FIXED read (0x8060) reaches the scoreboard for a piece
+  the grant monitor never saw granted. The same seed passed with the grant monitor's earlier
+  issue-order drain of a port reset on this RTL, and with its per-ID drain on the RTL of the
+  changes that did not land; it fails with the per-ID drain on this RTL. Whether the monitor
+  or the design is at fault is not decided.
 - `test_state_soak_b` (doorbell-cam, seed 722 of the state soak): a timing set with a longer
   tRFC (600 against 560 nCK) applied at a self-refresh entered 560 nCK after a REF, and the
   SRX 16 nCK later, 576 nCK after the REF: the device model judges that REF by the new set's
