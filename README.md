@@ -216,6 +216,14 @@ by write-queue hits below the drain watermark. Reads alone on one doorbell-cam p
 6.6 bytes per cycle, near the port's ROB cap of 8 lines over the read latency, which bounds the
 copy's read half.
 
+The `.ci/run` of commit 4856a1a (this tree's RTL and tests; the known-failure entry of
+`test_state_soak` at doorbell-cam was added after it), in a fresh clone with an empty HOME,
+started 08:16 UTC beside two layout runs: `make test` 188 simulations, 183 passed, 1 failed
+(`test_state_soak` at doorbell-cam, since listed), 4 known failures, 72 model unit tests and
+the write buffer unit testbench (10 of 10) passed, 40.6 min; `make formal` 43 of 43 (590 s);
+`make mutants` 29 killed, m06 waived (888 s); its `make coverage` had not finished when this
+was written. The table below is from the last complete passing run.
+
 Verification figures (from the `.ci/run` of 2026-12-20, commit c6bd3cb, in a fresh clone of
 main with an empty HOME, on this 8-core machine with the layout runs paused and one test
 writer's doorbell-cam runs beside it, 39.4 min, 02:25 to 03:04 UTC; it PASSED. The `.ci/run`
