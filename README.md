@@ -221,8 +221,10 @@ The `.ci/run` of commit 4856a1a (this tree's RTL and tests; the known-failure en
 started 08:16 UTC beside two layout runs: `make test` 188 simulations, 183 passed, 1 failed
 (`test_state_soak` at doorbell-cam, since listed), 4 known failures, 72 model unit tests and
 the write buffer unit testbench (10 of 10) passed, 40.6 min; `make formal` 43 of 43 (590 s);
-`make mutants` 29 killed, m06 waived (888 s); its `make coverage` had not finished when this
-was written. The table below is from the last complete passing run.
+`make mutants` 29 killed, m06 waived (888 s); `make coverage` passed: line 99.2 % (1,945 of
+1,960), branch 98.7 % (1,310 of 1,327), toggle 96.7 %, 104 of 104 bins; build/ held 2.2 GB at
+the end; the run exited 1 on that one test only. The table below is from the last complete
+passing run.
 
 Verification figures (from the `.ci/run` of 2026-12-20, commit c6bd3cb, in a fresh clone of
 main with an empty HOME, on this 8-core machine with the layout runs paused and one test
