@@ -84,3 +84,13 @@ def model_switch_at_sr(test, timing):
             switched.append(e["t"])
     test.dev.listeners.append(on_sre)
     return switched
+
+
+async def set_post_list(test, words):
+    """APPLY_SEQ entries and INIT_CTRL.apply_len (0: no list)."""
+    apb = test.apb
+    for k, w in enumerate(words):
+        await apb.write(rm.APPLY_SEQ0 + 4 * k, w)
+    ic = await apb.read(rm.INIT_CTRL)
+    await apb.write(rm.INIT_CTRL, (ic & ~(0xF << rm.INIT_CTRL_APPLY_LEN_SHIFT))
+                    | (len(words) << rm.INIT_CTRL_APPLY_LEN_SHIFT))

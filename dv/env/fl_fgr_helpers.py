@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles
 from dv.model import fl_regmap as rm
 
 from .fl_base_test import FlTestFailure
-from .fl_ctrl_helpers import self_refresh, wait_irq
+from .fl_ctrl_helpers import self_refresh, set_post_list, wait_irq
 
 
 def fgr_init_sequence(base_seq, mode):
@@ -31,10 +31,7 @@ async def fgr_mode_apply(test, ref_value, mode):
     for the device model to see the MR3."""
     apb = test.apb
     await apb.write(rm.REF, ref_value)
-    await apb.write(rm.APPLY_SEQ0, rm.init_entry(rm.OP_MRS, 3, rm.mr3_value(mode)))
-    ic = await apb.read(rm.INIT_CTRL)
-    await apb.write(rm.INIT_CTRL, (ic & ~(0xF << rm.INIT_CTRL_APPLY_LEN_SHIFT))
-                    | (1 << rm.INIT_CTRL_APPLY_LEN_SHIFT))
+    await set_post_list(test, [rm.init_entry(rm.OP_MRS, 3, rm.mr3_value(mode))])
     await apb.write(rm.IRQ_RAW, 0x1FF)
     await apb.write(rm.CTRL, test.tb.ctrl | rm.CTRL_TIMING_APPLY)
     await self_refresh(test, True)

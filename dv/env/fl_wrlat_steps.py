@@ -12,7 +12,7 @@ import cocotb
 from dv.model import fl_regmap as rm
 
 from .fl_base_test import FlTestFailure
-from .fl_ctrl_helpers import model_switch_at_sr, self_refresh, wait_irq
+from .fl_ctrl_helpers import model_switch_at_sr, self_refresh, set_post_list, wait_irq
 
 # JEDEC DDR4 SDRAM standard, "Mode Register" MR2 and "Mode Register Set Command Cycle Time":
 # the MRS takes tMOD before a non-MRS command; the sequencer waits that long itself, the WAIT
@@ -24,16 +24,6 @@ def mr2_list(timing):
     """Post-apply list that writes MR2 with the set's CAS write latency."""
     return [rm.init_entry(rm.OP_MRS, 2, rm.mr2_value(timing["CWL"])),
             rm.init_entry(rm.OP_WAIT, 0, POST_WAIT_NCK)]
-
-
-async def set_post_list(test, words):
-    """APPLY_SEQ entries and INIT_CTRL.apply_len (0: no list)."""
-    apb = test.apb
-    for k, w in enumerate(words):
-        await apb.write(rm.APPLY_SEQ0 + 4 * k, w)
-    ic = await apb.read(rm.INIT_CTRL)
-    await apb.write(rm.INIT_CTRL, (ic & ~(0xF << rm.INIT_CTRL_APPLY_LEN_SHIFT))
-                    | (len(words) << rm.INIT_CTRL_APPLY_LEN_SHIFT))
 
 
 async def apply_timing_set(test, old, new, what, post=()):

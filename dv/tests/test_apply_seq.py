@@ -18,7 +18,8 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from dv.env.fl_base_test import FlBaseTest, FlTestFailure
-from dv.env.fl_ctrl_helpers import model_switch_at_sr, random_traffic, self_refresh, wait_irq
+from dv.env.fl_ctrl_helpers import (model_switch_at_sr, random_traffic, self_refresh,
+                                    set_post_list, wait_irq)
 from dv.model import fl_regmap as rm
 
 NEW = {"CL": 24, "RDDATA_EN": 20, "CWL": 18, "PHY_WRLAT": 18, "WR": 26, "CCD_L": 7}
@@ -59,11 +60,7 @@ class FlApplySeqTest(FlBaseTest):
         self.dev.listeners.append(self.watch)
         await random_traffic(self, 2000, 0xA00000)
         words, want = self.apply_list(new)
-        for k, w in enumerate(words):
-            await apb.write(rm.APPLY_SEQ0 + 4 * k, w)
-        ic = await apb.read(rm.INIT_CTRL)
-        await apb.write(rm.INIT_CTRL, (ic & ~(0xF << rm.INIT_CTRL_APPLY_LEN_SHIFT))
-                        | (len(words) << rm.INIT_CTRL_APPLY_LEN_SHIFT))
+        await set_post_list(self, words)
         for k, v in NEW.items():
             await apb.write(rm.t_shadow(k), v)
         await apb.write(rm.IRQ_RAW, 0x1FF)

@@ -21,7 +21,7 @@ Random traffic runs between the steps; the scoreboard checks every transaction."
 import pyuvm
 
 from dv.env.fl_base_test import FlBaseTest, FlTestFailure
-from dv.env.fl_ctrl_helpers import random_traffic, self_refresh, wait_irq
+from dv.env.fl_ctrl_helpers import random_traffic, self_refresh, set_post_list, wait_irq
 from dv.model import fl_regmap as rm
 
 FREQ_INDEX = (2, 5)          # dfi_frequency index of set 0 and set 1 (FREQ_CFG)
@@ -173,11 +173,7 @@ class FlFreqApplyListTest(FlBaseTest):
             await apb.write(rm.fsp_seq(1, k), rm.init_entry(rm.OP_MRS, mr, v))
         words = [rm.init_entry(rm.OP_MRS, mr, v) for mr, v in apply_]
         words.append(rm.init_entry(rm.OP_WAIT, 0, WAIT_NCK))
-        for k, w in enumerate(words):
-            await apb.write(rm.APPLY_SEQ0 + 4 * k, w)
-        ic = await apb.read(rm.INIT_CTRL)
-        await apb.write(rm.INIT_CTRL, (ic & ~(0xF << rm.INIT_CTRL_APPLY_LEN_SHIFT))
-                        | (len(words) << rm.INIT_CTRL_APPLY_LEN_SHIFT))
+        await set_post_list(self, words)
         await apb.write(rm.FREQ_CFG, rm.freq_cfg(freq0=FREQ_INDEX[0], freq1=FREQ_INDEX[1],
                                                  seq0_len=len(fsp0), seq1_len=len(fsp1)))
         await random_traffic(self, 1500, 0x100000)
