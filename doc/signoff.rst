@@ -339,6 +339,7 @@ the RTL of commit 56b78ac (the sign-off scripts changed after it, the RTL did no
    fl_bank                          20,074  1,638   +664.4     +975.7     +46.1    +7.8     116
    fl_axi_port (one of two ports)   23,299  4,455   +526.4     +793.7     +51.1    +3.0     149
    fl_refresh                       1,214   92      +803.2     +998.6     +78.2    +13.1    9
+   fl_sched                         18,638  798     +420.4     +941.5     +45.2    +7.0     90
    ================================ ======= ======= ========== ========== ======== ======== ====
 
    ``fl_rdq`` and ``fl_init`` ran on the budget files before the regeneration: ``fl_rdq``'s
@@ -346,11 +347,13 @@ the RTL of commit 56b78ac (the sign-off scripts changed after it, the RTL did no
    result files were removed before this page was written (its figures are the report's line
    as printed then). With the six units of the 6d75c21 attempt whose RTL has not changed
    (``fl_arb_admit``, ``fl_scrub``, both address mappers, ``fl_wrq``, ``fl_arb``; the new
-   budgets of ``fl_scrub`` are looser), 13 of the 18 units have a passing layout of this
+   budgets of ``fl_scrub`` are looser), 14 of the 18 units have a passing layout of this
    tree's RTL (``fl_refresh`` re-run with the regenerated budget file; an earlier run had used
-   one 900 ps looser on ``ref_force``). ``fl_regs`` and ``fl_sched`` were in the flow when this
-   entry was written; ``fl_dfi``, ``fl_rob`` and ``fl_wbuf`` were started on RTL that did not
-   land and stopped. The target fails: 5 units without a routed result of this tree.
+   one 900 ps looser on ``ref_force``). ``fl_sched`` ran from a copy of a tree with changes that
+   did not land: its RTL is this tree's and its budget file differs from this tree's only in
+   the logic-level comments (every budget value is the same). ``fl_regs`` was in the flow when
+   this entry was written; ``fl_dfi``, ``fl_rob`` and ``fl_wbuf`` were started on RTL that did
+   not land and stopped. The target fails: 4 units without a routed result of this tree.
 
 ``make pnr`` on the RTL of commit 6d75c21 (doorbell-cam, that commit's budgets, NUM_CORES=2)
    Two unit lists side by side from a copy of that commit (a third for a re-run and two more

@@ -337,13 +337,13 @@ Built but not landed, not built, or limits found:
   schedule shortened. Not localized to one of the changes.
 
 - Sign-off: `make pnr` fails, after three attempts (commits 32a03c0/7421e85, 6d75c21 and
-  this tree; `doc/signoff.rst`). 13 of the 18 doorbell-cam units have a passing layout of
+  this tree; `doc/signoff.rst`). 14 of the 18 doorbell-cam units have a passing layout of
   this tree's RTL (every net routed, no router DRC violation, setup and hold met at WC and
   BC): fl_arb_admit, fl_scrub, both address mappers, fl_wrq and fl_arb (6d75c21, RTL
   unchanged since), fl_rdq, fl_init (its two DRC violations were the clock pin's neighbours;
   the clock pin is now placed alone), fl_power, fl_arb_bw, fl_bank (20,074 cells, 116
-  minutes), fl_axi_port (23,299 cells, 149 minutes) and fl_refresh. Not finished: fl_regs,
-  fl_sched (in the flow when this was written), fl_dfi, fl_rob and fl_wbuf. `make synth`
+  minutes), fl_axi_port (23,299 cells, 149 minutes), fl_refresh and fl_sched (18,638 cells).
+  Not finished: fl_regs (in the flow when this was written), fl_dfi, fl_rob and fl_wbuf. `make synth`
   (camera-soc whole) was not run: estimated 6 hours of synthesis at the machine's load and
   about 18 GB for placement; the scheduler alone at camera-soc went through hierarchical synthesis (90 minutes, 151,262 cells) and missed its
   unit input budgets by 452 ps without wires (input registered since, not re-timed), with
