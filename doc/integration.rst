@@ -80,8 +80,39 @@ chain is inserted by the flow). ``syn/fl_ddrc.sdc`` is the
 reference constraint set: it defines the clocks at the stated frequencies, bounds every
 crossing between them by the faster period with clock latency ignored (every crossing goes
 through a common-cell synchronizer, Gray-coded FIFO or handshake), removes hold checks across
-domains and puts 20 % of the clock period of input and output delay on every port of the
-matching domain. Each exception carries its reason in the file.
+domains and constrains every other port against the clock of its interface (AXI signals of
+port p against ``s_axi_aclk[p]``, APB against ``apb_pclk``, everything else against
+``core_clk``). Each exception carries its reason in the file.
+
+The port constraints, per interface (times in ps against the clock edge at the block's clock
+pin, at every corner; loads in fF):
+
+============================== ========= ========= ========== ========== ============ =====
+Interface                      Input max Input min Output max Output min Driving cell Load
+============================== ========= ========= ========== ========== ============ =====
+AXI (``s_axi_*``, per port)    400       0         400        -200       BUFx2        19.4
+APB (``s_apb_*``)              2,000     0         2,000      -200       BUFx2        19.4
+DFI (``dfi_*``)                500       0         500        -200       BUFx2        9.7
+Q-channels, ``irq``            500       0         500        -200       BUFx2        19.4
+Resets, ``test_en``            20 %      0         --         --         BUFx4        --
+============================== ========= ========= ========== ========== ============ =====
+
+The maximum delays are 20 % of the period, the share of the SoC's own flops and wires on each
+side; a reset takes 20 % of its domain's clock (``s_axi_aresetn[p]`` the port clock,
+``apb_presetn`` the APB clock, ``core_rst_n`` and ``test_en`` the core clock). The driving cells
+are the ASAP7 RVT ``BUFx2_ASAP7_75t_R`` and ``BUFx4_ASAP7_75t_R`` (pin Y). A load is a few
+input pins of 0.6 each plus wire at 0.17 per um: four pins and 100 um, two pins and 50 um for
+DFI (the PHY at the block's DFI edge). What the integrator must meet:
+
+- an input changes no earlier than the clock edge at the block's clock pin (minimum input
+  delay 0): met by any SoC flop clocked no earlier than that pin, with no hold budget on the
+  SoC's side; the block absorbs its own clock insertion delay;
+- an output holds for 200 after that edge and no more: the SoC's capturing flop may be clocked
+  up to 150 after the edge (its clock tree balanced with the block's own insertion delay) with
+  50 for its hold time and the skew between the two trees; a later capture clock needs hold
+  delay on the SoC's side;
+- inputs arrive within the input maximum delay and outputs are captured no sooner than the
+  output maximum delay before the next edge, with the driving cell and load above.
 
 Resets
 ------

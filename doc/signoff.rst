@@ -106,9 +106,13 @@ Clocks: core and DFI clock 2,500 ps (400 MHz), one clock per AXI port, 2,000 ps 
 clock 10,000 ps (100 MHz), from the statement of work. A unit's core clock port is ``clk``; a
 port unit's AXI clock is ``s_axi_aclk0``.
 
-Top-level ports (``make synth``, ``make netlist``): every input and output has an external delay
-of 20 % of the period of its interface's clock (AXI signals of port p against port p's clock,
-APB against the APB clock, everything else against the core clock).
+Top-level ports (``make synth``, ``make netlist``): every input and output has a maximum
+external delay of 20 % of the period of its interface's clock (AXI signals of port p against
+port p's clock, APB against the APB clock, everything else against the core clock), a minimum
+input delay of 0 and a minimum output delay of -200, a driving cell on every input
+(``BUFx2_ASAP7_75t_R``, ``BUFx4_ASAP7_75t_R`` on resets and ``test_en``) and a load on every
+output (19.4 fF, 9.7 fF on DFI), per interface as ``doc/integration.rst`` ("Clocks") gives them
+(``fl_if`` in the SDC). A chip port of no interface stops the SDC with an error.
 
 Unit ports (``make pnr``): each port has a budget from ``syn/budgets/<config>/<unit>.txt``, the
 share of the cycle that the rest of the top level uses at that port. ``syn/unit_budgets.py``
@@ -138,6 +142,18 @@ design); the neighbour's flops are just as late. So every input delay is the bud
 (the neighbour launches 150 late) and every output delay the budget minus 150 (it captures 150
 late). For hold, an input changes no earlier than 150 after the edge (clock-to-Q taken as 0)
 and an output must hold until 150 after it (the neighbour's hold time taken as 0).
+
+Chip-facing unit ports: a unit port with a combinational path from or to a chip port (any
+path, not only the worst) is listed after the budgets as ``chip in|out PORT CHIP_PORT...``. It
+keeps its budget's maximum delay and takes the chip interface's minimum delay (0 on an input,
+-200 on an output, against the unit's clock pin, without the neighbour latency), driving cell
+and load, so that the pins are signed off with the top level's figures. In doorbell-cam these
+are ``fl_axi_port`` (every AXI signal), ``fl_dfi`` (the DFI command, write and read data
+phases), ``fl_init`` (init and update handshakes), ``fl_power`` (Q-channels, low-power
+handshake, ``dfi_frequency``, ``dfi_init_start`` and ``dfi_init_complete``, ``test_en``),
+``fl_regs`` (APB, ``irq``, ``test_en``, and ``cfg_lp_wakeup``, which reaches
+``dfi_lp_wakeup`` through ``fl_power``) and ``fl_sched`` (``pwr_req_valid``, reached from
+``dfi_lp_ack`` through ``fl_power``).
 
 Timing exceptions
 -----------------
