@@ -370,6 +370,10 @@ the RTL of commit 56b78ac (the sign-off scripts changed after it, the RTL did no
    the logic-level comments (every budget value is the same). ``fl_regs`` was in the flow when
    this entry was written; ``fl_dfi``, ``fl_rob`` and ``fl_wbuf`` were started on RTL that did
    not land and stopped. The target fails: 4 units without a routed result of this tree.
+   These layouts were timed before the chip-facing ports took the chip interfaces' minimum
+   delays, driving cells and loads (section "Constraints"): ``fl_init``, ``fl_power``,
+   ``fl_axi_port`` and ``fl_sched`` have such ports and have no layout signed off with the
+   present constraints; the budget files of the other ten did not change.
 
 ``make pnr`` on the RTL of commit 6d75c21 (doorbell-cam, that commit's budgets, NUM_CORES=2)
    Two unit lists side by side from a copy of that commit (a third for a re-run and two more

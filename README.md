@@ -343,6 +343,10 @@ Built but not landed, not built, or limits found:
   unchanged since), fl_rdq, fl_init (its two DRC violations were the clock pin's neighbours;
   the clock pin is now placed alone), fl_power, fl_arb_bw, fl_bank (20,074 cells, 116
   minutes), fl_axi_port (23,299 cells, 149 minutes), fl_refresh and fl_sched (18,638 cells).
+  Of these, fl_init, fl_power, fl_axi_port and fl_sched have chip-facing ports and were laid
+  out before the SDC gave those ports the chip pins' minimum delays, driving cells and loads:
+  with the present constraints 10 units have a passing layout, and these four, fl_dfi and
+  fl_regs need a layout.
   Not finished: fl_regs (in the flow when this was written), fl_dfi, fl_rob and fl_wbuf. `make synth`
   (camera-soc whole) was not run: estimated 6 hours of synthesis at the machine's load and
   about 18 GB for placement; the scheduler alone at camera-soc went through hierarchical synthesis (90 minutes, 151,262 cells) and missed its
