@@ -262,6 +262,17 @@ Runs were made on a machine shared with other jobs (load 25 to 65 on 8 cores), s
 are long. Times in minutes. A run that names its commit used that RTL; every other run below used
 the RTL of commit 56b78ac (the sign-off scripts changed after it, the RTL did not).
 
+``make -C syn place-fl_power NUM_CORES=2`` (doorbell-cam, the chip-pin constraints)
+   1,353 cells, 218 flops; ``3_place`` timing at WC (placement wires, ideal clocks): worst
+   setup +786.1, no setup violation; worst hold -57.9, 34 endpoints, 22 of them chip-facing
+   outputs held for 200 (``dfi_frequency``, Q-channel, low-power outputs), the others internal
+   ports. At the pins (an OpenROAD query of the same database and constraints, by the flow's
+   ``make run``, not a project target): chip inputs setup +825.3, hold +5.2; chip outputs setup +1,486.0, hold
+   -57.9; flop to flop hold +101.9. With ideal clocks a registered output misses a 200 hold by
+   less than the launching flop's clock insertion delay (140-160): the flow repairs hold after
+   clock tree synthesis, which this target does not run; no layout of this unit was run with
+   these constraints.
+
 ``make -C syn place-fl_sched PNR_CONFIG=camera_soc NUM_CORES=2`` (RTL of commit 3ba9e4e)
    The scheduler at camera-soc with hierarchical synthesis (``syn/unit/camera_soc_fl_sched.mk``)
    and the budgets of ``make -C syn budgets PNR_CONFIG=camera_soc``; machine load 30 to 55.
