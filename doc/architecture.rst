@@ -432,9 +432,10 @@ Error responses
   but is completed at allocation with zero data; its beats return RRESP = DECERR. A write burst
   with any marked piece has all of its data consumed, its unmarked pieces written, and one B
   with BRESP = DECERR. Nothing marked reaches DRAM.
-- FIXED bursts are treated as INCR of the same length (documented deviation, the common choice
-  for memory slaves); exclusive access (ARLOCK/AWLOCK = 1) is answered OKAY as a normal access,
-  never EXOKAY.
+- FIXED bursts and exclusive access (ARLOCK/AWLOCK = 1) follow the AXI4 port front end page
+  (``doc/units/axi_port.rst``, "Read path", "Write path", "Exclusive access"): every beat of a
+  FIXED burst at the start address and byte lanes (AMBA AXI4); EXOKAY for a monitored exclusive
+  read and for an exclusive write that the port's monitor passes, OKAY for one it fails.
 - SLVERR: an R beat that contains a byte of an ECC word with an uncorrectable (double-bit)
   error. A write whose read-modify-write fill met an uncorrectable word writes that word back
   with poisoned check bits (it reads back as uncorrectable), logs the event and raises the ECC
