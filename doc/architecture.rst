@@ -409,8 +409,10 @@ In-flight limits and ordering
 - Writes in flight: at most WB_LINES lines (32). A write piece is granted only with a write
   buffer credit; B is returned when every piece of the burst has been granted (posted write).
 - Per AXI ID: R data of one port and one ID return in AR order, across all pieces of all bursts;
-  B responses of one port return in AW order (all IDs). Different IDs may interleave at line
-  granularity on R (AXI4 read interleaving).
+  B responses of one port return in AW order (all IDs). Different IDs may interleave on R at
+  piece granularity (AXI4 read interleaving). A piece is a burst's run of beats in one line: its
+  part of a line, the run of a WRAP burst on either side of its wrap point, or one beat of a
+  FIXED burst (``doc/units/axi_port.rst``, "Read path").
 - Read pieces of one port are granted in burst order, bursts in AR order, except that an urgent
   burst may overtake a non-urgent burst of another ID (AMBA AXI4, "Transaction ordering": order
   is required only among transactions of the same ID). The port starts the pieces of such an

@@ -131,7 +131,7 @@ Ordering that holds:
   burst of the port is urgent, so the port keeps strict burst order.
 - The ROB links each granted entry behind the tail of its {port, ID} and releases only the
   head of an ID (DFI unit page, "Read reorder buffer"), so the R data of every ID returns in AR
-  order; lines of the urgent ID and of the overtaken ID interleave on R at line granularity
+  order; pieces of the urgent ID and of the overtaken ID interleave on R at piece granularity
   (AXI4 read interleaving), which the line buffer handles as any other line order.
 - An urgent burst counts as open from its pop, like any burst (core open-burst count,
   ``port_idle``, the port reset drain). In the flush of a port reset no AR word is popped into
