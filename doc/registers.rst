@@ -155,8 +155,8 @@ Offset Name         Type Reset          Fields
 
 .. End of generated register table
 
-SCHED reset value: mode 1, age_limit 0x80, wr_hi_wm = 3/4 and wr_lo_wm = 1/4 of WB_LINES
-(camera-soc 0x0818_8001, doorbell-cam 0x0206_8001).
+SCHED reset value: mode 1, qos_level 0xC, age_limit 0x80, wr_hi_wm = 3/4 and wr_lo_wm = 1/4 of
+WB_LINES (camera-soc 0x0818_80C1, doorbell-cam 0x0206_80C1).
 
 0x048 ``MAP2`` RW: [4:0] row_w (row address bits used, 1 .. ROW_W), [11:8] col_w (column
 address bits used, 4 .. COL_W; the line's column field is col_w - 3 bits); reset {COL_W, ROW_W}
