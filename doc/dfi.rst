@@ -128,11 +128,14 @@ dfi_phyupd_req/ack   in/out PHY-initiated update: the controller stops issuing n
                            DFI idle until req falls, then lowers ack. Bound: ack within 64 cycles
                            plus the longest data latency of the programmed timing set
 dfi_phyupd_type      in    recorded, not used
-dfi_lp_ctrl_req      out   low-power request around self-refresh and power-down (the command
-                           interface may be idle)
+dfi_lp_ctrl_req      out   low-power request while every rank is in self-refresh (the command
+                           interface may be idle); power-down does not use the handshake
 dfi_lp_data_req      out   low-power request for the data interface
 dfi_lp_wakeup        out   wake-up time code (4 bits), programmed
 dfi_lp_ack           in    PHY acknowledge; the controller waits for ack before relying on the
                            low-power state and for ack low before the exit command
-dfi_dram_clk_disable out   per rank: high while the rank is in self-refresh after tCKESR
+dfi_dram_clk_disable out   one bit per rank, all bits together: rises once every rank is in
+                           self-refresh, dfi_lp_ack is high and tCKSRE has passed since the
+                           last SRE; falls at least tCKSRX before the first SRX (power manager
+                           page, "DFI low-power handshake and DRAM clock")
 ==================== ===== ====================================================================
