@@ -93,7 +93,9 @@ cycles of the slowest clock with the clocks running, and release them in any ord
 reset in Q_STOPPED when its QREQn is low then (QACCEPTn stays low) and goes Q_EXIT to Q_RUN,
 raising QACCEPTn, when it is high (AMBA Low Power Interface Specification, Q-Channel). The
 asynchronous FIFOs between a port and the core do not support resetting one side alone. After
-reset the controller waits for software: no AXI request is accepted before ``STATUS.init_done``.
+reset the controller waits for software: the ports accept requests into their FIFOs (up to the
+FIFO depth and the outstanding limits) and pass them on once ``STATUS.ports_open`` is set
+(register map, ``CTRL``).
 
 AXI ports
 ---------
