@@ -208,9 +208,10 @@ after the reset is released until the core side has finished the port's work in 
 both sides of the crossing are empty: a few tens of core cycles when the port was idle, and at
 most the time its outstanding reads take to return otherwise. No response for a transaction
 issued before the reset is ever returned. A write burst issued before the reset is written to
-DRAM as whole line pieces: a burst inside one line is written whole or not at all; a longer
-burst whose data was cut by the reset can leave a prefix of whole lines written, never a line
-with missing beats. Software of the subsystem re-initializes what it was writing.
+DRAM as whole pieces (a piece is one visit of the burst to a line): a burst inside one line is
+written whole or not at all; a longer burst whose data was cut by the reset can leave a prefix
+of its pieces written, and a WRAP burst over several lines that starts inside a line visits
+that line twice, so it can leave that line with its first visit (the upper part) only. Software of the subsystem re-initializes what it was writing.
 
 Bring the port out of reset after its master is quiet (AXI4: VALID low during reset). The port's
 Q-channel keeps running on the core clock: while the port drains, ``s_qactive[p]`` is high and a

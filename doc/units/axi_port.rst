@@ -363,12 +363,14 @@ queues, the write buffer, the ROB and the scheduler run on. The rule:
    is released and the B and R FIFOs read empty, drops the request; the core drops the
    acknowledge; the port leaves the hold one cycle after it sees the acknowledge fall.
 
-Consequences. A write burst reaches DRAM as whole line pieces only: the pieces whose beats all
-arrived before the reset are written (each piece is one line write with its strobes), the piece
-whose beats were still missing is not written at all, and no later piece of the burst is
-written. A burst that fits in one line (the usual CPU or cache-line write) is therefore written
-whole or not at all; a burst over several lines can be written as a prefix of whole lines (its
-master abandoned it). Reads in flight cost their DRAM reads and return nothing. No B or R beat
+Consequences. A write burst reaches DRAM as whole pieces only (one piece per line visit, see
+"Write path"): the pieces whose beats all arrived before the reset are written (each piece is
+one line write with its strobes), the piece whose beats were still missing is not written at
+all, and no later piece of the burst is written. A burst that fits in one line (the usual CPU
+or cache-line write) is therefore written whole or not at all; a burst over several lines can
+be written as a prefix of its pieces (its master abandoned it), and for a WRAP burst over
+several lines that starts inside a line the start line can hold its first visit (its upper
+part) only. Reads in flight cost their DRAM reads and return nothing. No B or R beat
 leaves the port for a request taken before the reset, and a request taken after the reset is
 answered only by responses produced after the core left the flush. A second reset during the
 handshake extends it. The port reset needs the port clock running, and the core-side clock of

@@ -93,8 +93,9 @@ the known-issues list below has failing tests, missed targets and sign-off steps
   line granule, EXOKAY), per-ID ordering across 64-byte pieces, DECERR at and above `MAP_LIMIT`,
   SLVERR on uncorrectable data, outstanding limits by back-pressure, asynchronous FIFOs into the
   core clock. Per-port reset: a port is reset alone while the others run; the work it handed to
-  the core completes, no stale response leaves the port, and writes reach DRAM as whole lines
-  (`doc/units/axi_port.rst`, "Port reset"). An urgent read burst may overtake a non-urgent
+  the core completes, no stale response leaves the port, and writes reach DRAM as whole pieces
+  (a WRAP burst over several lines can leave its start line with its first visit only;
+  `doc/units/axi_port.rst`, "Port reset"). An urgent read burst may overtake a non-urgent
   burst of another ID on its port (`doc/units/axi_port.rst`, "Urgent overtaking").
 - Port arbiter: AXI QoS, weighted round robin, urgent display reads (ARURGENT sideband, per-port
   mask or QoS level), aging; read admission with a programmable ROB line cap per requester and
