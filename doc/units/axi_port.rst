@@ -399,8 +399,9 @@ line (LINE_BYTES).
 - Exclusive read (ARLOCK = 1): it is popped from the AR FIFO only when no read burst of the port
   is open in the core, and no other AR word is popped while it is open, so its lines are the only
   ones on the port's read return. When the burst lies in one line and is not DECERR, the monitor
-  records (ARID, line), replacing the entry of the same ID, else a free one, else the entries in
-  turn, and the read's beats answer EXOKAY (SLVERR for uncorrectable data still wins). Otherwise
+  records (ARID, line), replacing the entry of the same ID, else the lowest free one, else the
+  entry at the replacement pointer (entry 0 after reset), which then moves to the next entry,
+  and the read's beats answer EXOKAY (SLVERR for uncorrectable data still wins). Otherwise
   (the burst crosses a line, or DECERR) nothing is recorded and the beats answer OKAY (DECERR):
   the master learns that this access cannot be exclusive.
 - Exclusive write (AWLOCK = 1): checked when its piece moves into the offer register. It succeeds
