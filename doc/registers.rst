@@ -45,7 +45,9 @@ Offset Name   Type Reset          Fields
                                   | [8] pd_en: automatic power-down on
                                   | [9] sr_en: automatic self-refresh on
                                   | [10] sw_sr_req: self-refresh by software request
-                                  | [11] scrub_en: background scrubber on
+                                  | [11] scrub_en: background scrubber on; clearing it pauses the
+                                    pass (a read already offered completes), setting it again
+                                    continues after the last line read (line 0 after reset)
                                   | [12] timing_apply (W1P): apply the shadow timing set
                                   | [13] map_apply (W1P): apply the shadow address map
 0x00C  STATUS RO   0x0000_0010    | Status
@@ -130,7 +132,8 @@ Offset Name         Type Reset          Fields
 0x028  MAP_LIMIT    RW   c: 0x1000_0000 | Address map limit (writes go to MAP_LIMIT_SH, reads return
                          d: 0x0400_0000   the active value)
                                         | [31:0] limit: first line address that gets DECERR (a
-                                          multiple of 4 KiB)
+                                          multiple of 4 KiB of address space: 4096 / LINE_BYTES
+                                          lines, 64 at camera-soc, 128 at doorbell-cam)
 0x048  MAP2         RW   0x0000_0A10    | Address map 2 (writes go to MAP2_SH, reads return the
                                           active value)
                                         | [4:0] row_w: row address bits used (1 .. ROW_W)
@@ -147,7 +150,8 @@ Offset Name         Type Reset          Fields
                                           XORed into the bank group
 0x068  MAP_LIMIT_SH RW   c: 0x1000_0000 | Address map limit, shadow
                          d: 0x0400_0000 | [31:0] limit: first line address that gets DECERR (a
-                                          multiple of 4 KiB)
+                                          multiple of 4 KiB of address space: 4096 / LINE_BYTES
+                                          lines, 64 at camera-soc, 128 at doorbell-cam)
 0x06C  MAP2_SH      RW   0x0000_0A10    | Address map 2, shadow
                                         | [4:0] row_w: row address bits used (1 .. ROW_W)
                                         | [11:8] col_w: column address bits used (4 .. COL_W)
@@ -170,8 +174,9 @@ reads and writes at 0x060 ``MAP0_SH``, 0x064 ``MAP1_SH``, 0x068 ``MAP_LIMIT_SH``
 RANK_BITS, bank group BG_W, bank BA_W, row row_w, column col_w - 3 bits) neither overlap nor
 leave the low RANK_BITS + BG_W + BA_W + row_w + col_w - 3 bits (so they tile them and the map is
 a bijection), the bank-group XOR bits [bg_xor_pos +: BG_W] lie inside the row field, and
-MAP_LIMIT is a multiple of 4 KiB of lines and at most 2^(that width) lines (no line above it
-could alias onto low memory). STATUS.map_err is high while the shadow set is not legal.
+MAP_LIMIT is a multiple of 4 KiB of address space (4096 / LINE_BYTES lines: 64 at camera-soc,
+128 at doorbell-cam) and at most 2^(that width) lines (no line above it could alias onto low
+memory). STATUS.map_err is high while the shadow set is not legal.
 
 The shadow set becomes active on CTRL.init_start (before initialization, with the timing set)
 and on CTRL.map_apply, which is taken only before initialization or while the controller is
@@ -217,7 +222,10 @@ Offset Name       Type Reset          Fields
                                       | [23:0] sr_idle: self-refresh idle time (cycles)
                                       | [27:24] lp_wakeup: DFI low-power wakeup code
 0x038  SCRUB      RW   0x0000_1000    | Scrubber
-                                      | [15:0] interval: cycles between scrub reads
+                                      | [15:0] interval: scrub pacing: a read is offered interval +
+                                        2 cycles after the previous one was granted, or once that
+                                        read (and a corrected line's write-back) is done if later:
+                                        one read at a time
 0x03C  CTRLUPD    RW   0x0000_0000    | Controller update
                                       | [15:0] interval: idle controller update interval (cycles; 0
                                         = off)
@@ -733,11 +741,14 @@ fields are 18 bits (the DDR4 row address, every ROW_W the parameters allow); ECC
 16-bit row field for rows up to 16 bits. An uncorrectable and a corrected error on the same
 line in the same cycle are logged as the uncorrectable one (both counters count).
 
-Scrub interval: the reset SCRUB.interval of 4096 cycles reads one line every 10.24 us at 400 MHz;
-the largest memory the register file allows (MAP_W up to 31: 2^31 lines) is passed in
-2^31 x 4096 / 400e6 = 21,990 s (6.1 h), the largest shipped one (camera-soc, 2^28 lines of 64 B,
-16 GiB) in 2,749 s (46 min); any interval up to 16,093 cycles still covers 2^31 lines within a
-day (86,400 s x 400e6 / 2^31).
+Scrub interval: the scrubber offers a read SCRUB.interval + 2 cycles after the previous one was
+granted, one read at a time (never faster than one read's round trip; a corrected line's
+write-back comes first). The reset interval of 4096 cycles reads one line every 4,098 cycles,
+10.245 us at 400 MHz: the largest memory the register file allows (MAP_W up to 31: 2^31 lines)
+is passed in 2^31 x 4098 / 400e6 = 22,001 s (6.1 h), the largest shipped one (camera-soc, 2^28
+lines of 64 B, 16 GiB) in 2,750 s (46 min), each read granted at once. The largest interval that
+covers 2^31 lines within a day is 16,091 cycles ((16,091 + 2) x 2^31 / 400e6 = 86,399 s of
+86,400).
 
 Performance counters
 --------------------
