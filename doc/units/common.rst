@@ -82,6 +82,15 @@ both the documented limit of four ``src_clk`` cycles (sufficient while the desti
 at most twice the source period) and at least two ``dst_clk`` edges between pulses (the real
 limit, needed for slow destinations such as core to APB). Closer pulses merge or cancel.
 
+Reset: assert ``src_rst`` and ``dst_rst`` together: overlapping, each for at least four cycles
+of its own clock, ``dst_rst`` high no later than ``SYNC_STAGES`` ``dst_clk`` cycles after
+``src_rst`` rises. The bound checker counts the resets of at least four cycles on each side and
+flags counts that differ while neither side is in reset. Both resets clear the toggle levels, so
+a pulse in flight at the reset is lost (or delivered before ``dst_rst`` takes effect), never
+delivered after it; a ``src_pulse`` taken after ``src_rst`` falls while ``dst_rst`` is still high
+is delivered once ``dst_rst`` falls. A reset of one side alone, or ``src_rst`` more than
+``SYNC_STAGES`` ``dst_clk`` cycles before ``dst_rst``, can emit one spurious ``dst_pulse``.
+
 fl_rst_sync
 ~~~~~~~~~~~
 
