@@ -185,7 +185,7 @@ the verification figures.
 | Statement-of-work target | Figure | Test | Result |
 |---|---|---|---|
 | Sequential 256-byte reads, four ports, refresh on: DFI read-data utilization >= 85 % | 91.0 % (streams in distinct banks) | `test_perf_seq` | met |
-| same, four streams 16 MiB apart in the same four banks | 60.8 % | `test_bandwidth` | missed (known issue) |
+| same, four streams 16 MiB apart in the same four banks | 60.8 % (over the 8,000 cycles after a 1,500-cycle warm-up) | `test_bandwidth` | missed (known issue) |
 | Random 64-byte traffic, 2 reads per write: adaptive >= 1.08 x in-order data-bus utilization | 0.704 vs 0.276 (2.55 x); row-hit-first without history tables 0.666 | `test_perf_adaptive` | met |
 | Idle row-hit read, AR to first R excluding the crossing: <= 14 + read latency (7) = 21 | 19 (24 with both crossings); doorbell-cam 19 | `test_latency` | met |
 | Urgent display reads, five ports saturating: worst case <= 160 | 1x refresh mode: 171.2 (ARURGENT sideband), 143.2 (port marked urgent); 100.0 / 91.2 without a refresh in the window; background utilization 0.62 / 0.59 | `test_perf_urgent` | missed in 1x mode (known issue: a display AR just after a REF start) |
@@ -277,7 +277,8 @@ sign-off targets below are not met.
 Tests that fail (KNOWN_FAIL in `dv/run.py`):
 
 - `test_bandwidth` (camera-soc): four sequential streams 16 MiB apart in the same four banks
-  stay below 85 % read utilization (figure in the table above). Localized from the device
+  stay below 85 % read utilization over the test's window, the 8,000 cycles after a 1,500-cycle
+  warm-up (figure in the table above; no longer window is measured). Localized from the device
   model's command log: a row visit serves about 3.5 lines of a stream (28 read-queue entries
   for non-urgent reads over 16 bank-and-stream pairs), and tRC per row visit then bounds four
   banks near 65 %; 85 % needs more than 4.3 lines per visit. With URGENT_RSV = 0 and ROB caps
