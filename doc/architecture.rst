@@ -409,8 +409,10 @@ In-flight limits and ordering
 - Writes in flight: at most WB_LINES lines (32). A write piece is granted only with a write
   buffer credit; B is returned when every piece of the burst has been granted (posted write).
 - Per AXI ID: R data of one port and one ID return in AR order, across all pieces of all bursts;
-  B responses of one port return in AW order (all IDs). Different IDs may interleave at line
-  granularity on R (AXI4 read interleaving).
+  B responses of one port return in AW order (all IDs). Different IDs may interleave on R at
+  piece granularity (AXI4 read interleaving). A piece is a burst's run of beats in one line: its
+  part of a line, the run of a WRAP burst on either side of its wrap point, or one beat of a
+  FIXED burst (``doc/units/axi_port.rst``, "Read path").
 - Read pieces of one port are granted in burst order, bursts in AR order, except that an urgent
   burst may overtake a non-urgent burst of another ID (AMBA AXI4, "Transaction ordering": order
   is required only among transactions of the same ID). The port starts the pieces of such an
@@ -432,9 +434,10 @@ Error responses
   but is completed at allocation with zero data; its beats return RRESP = DECERR. A write burst
   with any marked piece has all of its data consumed, its unmarked pieces written, and one B
   with BRESP = DECERR. Nothing marked reaches DRAM.
-- FIXED bursts are treated as INCR of the same length (documented deviation, the common choice
-  for memory slaves); exclusive access (ARLOCK/AWLOCK = 1) is answered OKAY as a normal access,
-  never EXOKAY.
+- FIXED bursts and exclusive access (ARLOCK/AWLOCK = 1) follow the AXI4 port front end page
+  (``doc/units/axi_port.rst``, "Read path", "Write path", "Exclusive access"): every beat of a
+  FIXED burst at the start address and byte lanes (AMBA AXI4); EXOKAY for a monitored exclusive
+  read and for an exclusive write that the port's monitor passes, OKAY for one it fails.
 - SLVERR: an R beat that contains a byte of an ECC word with an uncorrectable (double-bit)
   error. A write whose read-modify-write fill met an uncorrectable word writes that word back
   with poisoned check bits (it reads back as uncorrectable), logs the event and raises the ECC

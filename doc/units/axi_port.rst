@@ -131,7 +131,7 @@ Ordering that holds:
   burst of the port is urgent, so the port keeps strict burst order.
 - The ROB links each granted entry behind the tail of its {port, ID} and releases only the
   head of an ID (DFI unit page, "Read reorder buffer"), so the R data of every ID returns in AR
-  order; lines of the urgent ID and of the overtaken ID interleave on R at line granularity
+  order; pieces of the urgent ID and of the overtaken ID interleave on R at piece granularity
   (AXI4 read interleaving), which the line buffer handles as any other line order.
 - An urgent burst counts as open from its pop, like any burst (core open-burst count,
   ``port_idle``, the port reset drain). In the flush of a port reset no AR word is popped into
@@ -363,12 +363,14 @@ queues, the write buffer, the ROB and the scheduler run on. The rule:
    is released and the B and R FIFOs read empty, drops the request; the core drops the
    acknowledge; the port leaves the hold one cycle after it sees the acknowledge fall.
 
-Consequences. A write burst reaches DRAM as whole line pieces only: the pieces whose beats all
-arrived before the reset are written (each piece is one line write with its strobes), the piece
-whose beats were still missing is not written at all, and no later piece of the burst is
-written. A burst that fits in one line (the usual CPU or cache-line write) is therefore written
-whole or not at all; a burst over several lines can be written as a prefix of whole lines (its
-master abandoned it). Reads in flight cost their DRAM reads and return nothing. No B or R beat
+Consequences. A write burst reaches DRAM as whole pieces only (one piece per line visit, see
+"Write path"): the pieces whose beats all arrived before the reset are written (each piece is
+one line write with its strobes), the piece whose beats were still missing is not written at
+all, and no later piece of the burst is written. A burst that fits in one line (the usual CPU
+or cache-line write) is therefore written whole or not at all; a burst over several lines can
+be written as a prefix of its pieces (its master abandoned it), and for a WRAP burst over
+several lines that starts inside a line the start line can hold its first visit (its upper
+part) only. Reads in flight cost their DRAM reads and return nothing. No B or R beat
 leaves the port for a request taken before the reset, and a request taken after the reset is
 answered only by responses produced after the core left the flush. A second reset during the
 handshake extends it. The port reset needs the port clock running, and the core-side clock of
@@ -397,8 +399,9 @@ line (LINE_BYTES).
 - Exclusive read (ARLOCK = 1): it is popped from the AR FIFO only when no read burst of the port
   is open in the core, and no other AR word is popped while it is open, so its lines are the only
   ones on the port's read return. When the burst lies in one line and is not DECERR, the monitor
-  records (ARID, line), replacing the entry of the same ID, else a free one, else the entries in
-  turn, and the read's beats answer EXOKAY (SLVERR for uncorrectable data still wins). Otherwise
+  records (ARID, line), replacing the entry of the same ID, else the lowest free one, else the
+  entry at the replacement pointer (entry 0 after reset), which then moves to the next entry,
+  and the read's beats answer EXOKAY (SLVERR for uncorrectable data still wins). Otherwise
   (the burst crosses a line, or DECERR) nothing is recorded and the beats answer OKAY (DECERR):
   the master learns that this access cannot be exclusive.
 - Exclusive write (AWLOCK = 1): checked when its piece moves into the offer register. It succeeds
