@@ -473,7 +473,7 @@ rd_req_meta        FL_META_W    return information, see ``fl_defs.vh`` (first be
 rd_req_decerr      1            piece outside the mapped range: no DRAM access
 ================== ============ =============================================================
 
-Write pieces (one per line, with the whole line assembled from the W beats):
+Write pieces (one per line visit, with the visit's bytes assembled from the W beats):
 
 ================== ============ =============================================================
 wr_req_valid       1            a write piece is offered (only unmarked pieces are offered)

@@ -176,7 +176,7 @@ Bring-up sequence (software)
    ``dfi_init_start`` high until then).
 2. Program the shadow timing set (``T_SHADOW0..31``, ``T_SHADOW32..47``) when the reset
    values (DDR4-3200) do not fit the devices, the address map (``MAP0``, ``MAP1``, ``MAP2``
-   row and column widths, ``MAP_LIMIT`` in lines, a multiple of 4 KiB; these are a shadow set
+   row and column widths, ``MAP_LIMIT`` in lines, a multiple of 4 KiB of address space; these are a shadow set
    that ``init_start`` applies), the scheduler, arbiter, refresh and power registers, and the
    initialization sequence (``INIT_SEQ0..15``, ``INIT_CTRL``) when the default DDR4 power-up
    order does not fit.

@@ -161,9 +161,9 @@ Reference model (``dv/model/fl_ref_model.py``)
    beat arrived; the initial value is legal while no write's B preceded the AR. DECERR (zero
    data, nothing written) for lines at or above MAP_LIMIT; SLVERR for a beat with a byte of an
    uncorrectable word; a partial write into an uncorrectable word keeps it uncorrectable.
-   FIXED bursts are INCR (architecture document, deviation); the generator drives AXI4 lanes
-   (a narrow FIXED burst repeats the lanes of its address), the model takes the bytes the
-   design's INCR treatment addresses.
+   FIXED bursts are AMBA AXI4 FIXED (AXI port page, "Read path" and "Write path": every beat
+   at the start address and lanes); the generator drives AXI4 lanes (a narrow FIXED burst
+   repeats the lanes of its address).
    Strict check by grant order (architecture document, "In-flight limits and ordering": grant
    order is the order of same-line accesses, a read granted in the cycle of a write is before
    it): every byte of every read beat must equal the byte of the last write piece granted

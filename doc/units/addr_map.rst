@@ -45,7 +45,7 @@ Bank-group hash: with cfg_map_bg_xor_en, m_bg = bank-group field XOR row-field b
 bank then land in different bank groups.
 
 The register file applies only maps whose fields tile the low bits of the mapped width exactly
-(no overlap, none outside) with MAP_LIMIT a multiple of 4 KiB and at most the mapped size, and
+(no overlap, none outside) with MAP_LIMIT a multiple of 4 KiB of address space and at most the mapped size, and
 only while nothing is outstanding or before initialization (CTRL.map_apply, CTRL.init_start; a
 refused apply sets STATUS.map_err, ``doc/registers.rst``); the mapper itself does not check.
 The map therefore never changes under a request in flight.

@@ -4,8 +4,8 @@
 // The shadow set is a legal map when the widths are in range (row 1..ROW_W, column 4..COL_W
 // bits), the rank, bank-group, bank, row and column fields neither overlap nor leave the low
 // RANK_BITS + BG_W + BA_W + row + column - 3 bits (so the fields tile them: a bijection), the
-// bank-group XOR bits lie inside the row field, and MAP_LIMIT is a multiple of 4 KiB of lines
-// and at most the mapped size (no line above it could alias onto a lower one).
+// bank-group XOR bits lie inside the row field, and MAP_LIMIT is a multiple of 4 KiB of address
+// space and at most the mapped size (no line above it could alias onto a lower one).
 // Apply: map_apply_req (CTRL.map_apply) or init_req (CTRL.init_start before initialization)
 // copies the shadow set into the active set when it is legal and, for map_apply after
 // initialization, the controller is idle (map_idle: no request in a port, queue, buffer or

@@ -395,7 +395,7 @@ Built but not landed, not built, or limits found:
 - Exclusive monitor is per port: a write from another port between an exclusive read and write
   does not make the write fail; software keeps every sharer of a lock on one port.
 - Port reset: a write burst over several lines cut by the reset can leave a prefix of whole
-  lines written. A core reset without the port resets loses the ports' outstanding
+  pieces written (a multi-line WRAP burst's start line possibly with its first visit only). A core reset without the port resets loses the ports' outstanding
   transactions; no test covers it (the bound AXI checkers count such transactions as
   outstanding for ever), so the core reset's own reset of the port-domain counts is not
   checked: a copy without the core reset's port hold but with READY held low by port_stop
