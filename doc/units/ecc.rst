@@ -63,8 +63,24 @@ Use in the controller
   byte of such a word; corrected and uncorrectable words are logged (ECC_CE_CNT, ECC_UE_CNT,
   ECC_ADDR, ECC_SYND) with the first uncorrectable, else the first corrected word.
 
-Not implemented, limits
------------------------
+Background scrubber
+-------------------
+
+``fl_scrub`` (``rtl/ecc/fl_scrub.v``), with CTRL.scrub_en, reads one line every SCRUB.interval
+cycles, walking the line addresses 0 to MAP_LIMIT - 1; a line read with a corrected error gets
+a forced read-modify-write write-back (zero strobes: the write buffer fills the line from DRAM
+through the decoder and writes it back), uncorrectable lines are left as they are. One read is
+outstanding at a time; its requests are valid/ready at the arbiter, valid held until taken.
+
+While the power manager's maint_hold is high (power manager unit page, "Q-channel": a
+controller quiesce from its request to the end of its wake, or a frequency change) the
+scrubber starts no read and offers no write-back. A request already shown stays valid until
+taken and a read in flight completes. A write-back owed under the hold waits and is offered
+when the hold falls; meanwhile the scrubber reports idle (nothing of it is queued, and the
+write-back reads the line again when it runs). The interval timer reloads while held and the
+address is kept, so the next read comes SCRUB.interval cycles after the hold falls, at the
+next line (or the same line, if its read had not been shown when the hold rose).
+
 
 - As for every SECDED code, three or more flipped bits can alias to a correctable pattern and
   be miscorrected silently; a poisoned word that later also suffers a single-bit error can read

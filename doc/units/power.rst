@@ -83,7 +83,10 @@ proves the device reset rule. The same properties are concurrent SVA in
 ``dv/assertions/fl_power_drain_chk.sv``, bound into ``fl_power``, checks the controller
 channel's drain: the quiesce's self-refresh request (ctrl_sr_req_reg) rises, and QACCEPTn
 falls, only after a cycle with every port stopped and idle and every queue, the write buffer,
-the ROB, the scheduler, the DFI datapath and the scrubber idle.
+the ROB, the scheduler, the DFI datapath and the scrubber idle, and that maint_hold is high
+while QACCEPTn is low. ``dv/assertions/fl_scrub_hold_chk.sv``, bound into ``fl_scrub``, checks
+that no scrub read or write-back is shown under maint_hold unless it was shown and not taken in
+the cycle before, and that a shown request stays valid with its address until taken.
 
 A port's channel is done when the port has no open burst and its FIFOs are empty. The
 controller's channel stops every port, waits until every queue, the write buffer, the ROB, the
@@ -91,6 +94,23 @@ scheduler, the DFI datapath and the scrubber are idle, then puts every rank into
 it is done when all ranks are in self-refresh and none is leaving it. A rank that is already in
 self-refresh when the request comes (automatic entry) stays there during the drain: only queued
 work for the rank wakes it.
+
+Maintenance hold. maint_hold, a register of this unit, is high from the controller channel's
+request (QREQn low seen after its synchronizer: REQUEST) until its wake is done (back in RUN:
+not every rank in self-refresh and none leaving it), whatever CTRL.cg_en, and while a frequency
+change is busy. Under it the maintenance requester (``fl_scrub``) starts no scrub read and
+offers no write-back of a corrected line (ECC unit page, "Background scrubber"). A scrub request
+already shown to the arbiter stays valid until taken, and a read in flight completes with its
+line taken, both within the drain; a write-back owed under the hold is no outstanding work (the
+drain does not wait for it) and is offered after the wake. Training requests (before
+init_ready) are not held. So nothing enters the queues from the accept until QREQn rises, and
+no rank leaves self-refresh before it. Nothing else starts DRAM work there either: refresh and
+ZQCS are frozen in self-refresh and not issued to a rank out of its active state; a post-apply
+list starts only for a rank out of self-refresh, and CTRL.timing_apply and CTRL.map_apply only
+load registers; no controller update starts while every rank is in self-refresh, and a PHY
+update is a DFI handshake only; power-down is not entered (every rank is in self-refresh); a
+frequency change requested in STOPPED or EXIT waits in its drain until RUN ("Frequency
+change"), and one requested in REQUEST denies the quiesce.
 
 Queued writes are kept out of a quiesce's self-refresh by more than the drain condition:
 
@@ -191,10 +211,11 @@ A write of FREQ_CTRL with req set starts a change to FREQ_CTRL.target:
 3. Drain. Every port is held by back-pressure (port_stop, the path of the controller
    quiesce: AWREADY and ARREADY low, accepted bursts complete), and the controller waits until
    every port, queue, the write buffer, the ROB, the scheduler, the DFI datapath and the
-   scrubber are idle and no post-apply list runs. If the controller Q-channel is in its
-   stopped or exit state when the request comes, the change waits until it is running again.
-   While FREQ_STAT.busy every Q-channel (ports and controller) answers a new request with
-   QDENY.
+   scrubber are idle and no post-apply list runs; the scrubber starts nothing new while
+   FREQ_STAT.busy (maint_hold, "Q-channel"). If the controller Q-channel is in its stopped or
+   exit state when the request comes, the change waits until it is running again. While
+   FREQ_STAT.busy every Q-channel (ports and controller) answers a new request with QDENY, and
+   a controller request still draining (REQUEST) is denied too.
 4. Self-refresh. Every rank is put in self-refresh through the normal entry path (PREA, SRE,
    owed maintenance first); the change goes on once every rank is in self-refresh, the DFI
    low-power handshake has been acknowledged and the DRAM clock is stopped, tCKSRE after the

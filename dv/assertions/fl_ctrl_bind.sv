@@ -5,7 +5,8 @@
 // bound into fl_ddrc (ports by the top level's wire names; the grant's requester index and
 // the per-requester ROB releases, scrubber included, from inside fl_ddrc_req, where the
 // arbiter and the ROB sit); the ROB release and forward FIFO checker into
-// fl_rob; the bandwidth regulator checker into fl_arb_bw (its tokens flags by their names).
+// fl_rob; the bandwidth regulator checker into fl_arb_bw (its tokens flags by their names);
+// the power manager's drain checker into fl_power, the maintenance hold checker into fl_scrub.
 bind fl_arb_pick fl_arb_pick_chk #(
     .N   (N),
     .PW_W(PW_W)
@@ -48,3 +49,8 @@ bind fl_bank fl_bank_lp_chk #(
 ) u_lp_chk (.*);
 // The controller quiesce's drain, from fl_power's ports and its self-refresh request register.
 bind fl_power fl_power_drain_chk #(.NUM_PORTS(NUM_PORTS)) u_drain_chk (.*);
+// The maintenance requester's hold and request handshakes, from fl_scrub's ports.
+bind fl_scrub fl_scrub_hold_chk #(
+    .LADDR_W (LADDR_W),
+    .AXI_ID_W(AXI_ID_W)
+) u_hold_chk (.*);

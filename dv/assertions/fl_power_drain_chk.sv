@@ -6,7 +6,8 @@
 // - a_sr_after_drain: the quiesce's self-refresh request rises only after a cycle in which
 //   every port was stopped and idle and every queue, the write buffer, the ROB, the scheduler,
 //   the DFI datapath and the scrubber were idle;
-// - a_accept_drained: QACCEPTn falls only after such a cycle.
+// - a_accept_drained: QACCEPTn falls only after such a cycle;
+// - a_hold_quiesced: maint_hold (no new scrub work) is high while QACCEPTn is low.
 module fl_power_drain_chk #(
     parameter integer NUM_PORTS = 6
 ) (
@@ -22,7 +23,8 @@ module fl_power_drain_chk #(
     input wire                 sched_idle,
     input wire                 dp_idle,
     input wire                 scrub_busy,
-    input wire                 ctrl_sr_req_reg
+    input wire                 ctrl_sr_req_reg,
+    input wire                 maint_hold
 );
 
     wire drained = (&(port_stop & port_idle)) && rdq_empty && wrq_empty && wb_idle &&
@@ -41,5 +43,8 @@ module fl_power_drain_chk #(
     assert property (@(posedge clk) disable iff (rst) !$past(rst) && $fell(qaccept_n)
         |-> $past(drained))
     else $error("fl_power_drain_chk: QACCEPTn fell with work outstanding (%b)", $past(terms));
+    a_hold_quiesced :
+    assert property (@(posedge clk) disable iff (rst) !qaccept_n |-> maint_hold)
+    else $error("fl_power_drain_chk: QACCEPTn low without maint_hold");
 
 endmodule

@@ -5,12 +5,18 @@
 // error is rewritten by a zero-strobe forced read-modify-write write piece: the write buffer
 // fills the line from DRAM (the decoder corrects it) and writes it back, atomically with
 // respect to every other access to that line. Lines with uncorrectable errors are left as they
-// are (the DFI datapath logs them).
+// are (the DFI datapath logs them). While maint_hold is high (fl_power: a controller quiesce
+// from its request to the end of its wake, or a frequency change) no scrub read starts and no
+// write-back is offered; a request already offered stays valid until taken, a read in flight
+// completes and its line is taken. A write-back owed under the hold waits (S_SCRUB_HELD, not
+// busy, so the quiesce drain does not wait for it) and is offered when the hold falls; the
+// timer reloads under the hold, so the next read comes cfg_scrub_interval cycles after it.
 // Training: on train_req, writes a pattern line to line 0 of every rank, waits until the
 // write buffer is empty (so the read-back comes from DRAM, not from the buffer), reads each
 // line back and compares; train_pass[r] reports the result and train_done pulses.
-// One read outstanding at a time; throughput is not a goal of this unit. Handshakes:
-// rd_req/wr_req valid/ready to the arbiter, rsp_valid pushes from the ROB (always taken).
+// Training requests are not held (they belong to initialization, before init_ready).
+// One read outstanding; throughput is not a goal. Handshakes: rd_req/wr_req valid/ready to the
+// arbiter (valid held until taken), rsp_valid pushes from the ROB (always taken).
 `include "fl_defs.vh"
 
 module fl_scrub #(
@@ -29,6 +35,8 @@ module fl_scrub #(
     input  wire [LADDR_W-1:0]         cfg_map_limit,
     input  wire [4:0]                 cfg_map_rank_pos,
     input  wire                       wb_idle,
+    // maintenance hold from the power manager (registered there)
+    input  wire                       maint_hold,
     // training handshake with the init sequencer
     input  wire                       train_req,
     output reg                        train_done,
@@ -64,17 +72,20 @@ module fl_scrub #(
     localparam integer RANK_W = 1;  // rank index width (one bit, 0 in a one-rank build)
 
     // States.
-    localparam [2:0] S_IDLE = 3'd0;  // scrub timer running
-    localparam [2:0] S_SCRUB_RD = 3'd1;  // scrub read offered
-    localparam [2:0] S_SCRUB_WAIT = 3'd2;  // scrub read in flight
-    localparam [2:0] S_SCRUB_WR = 3'd3;  // corrected line: forced RMW write offered
-    localparam [2:0] S_TRAIN_WR = 3'd4;  // training pattern write of rank train_rank
-    localparam [2:0] S_TRAIN_DRAIN = 3'd5;  // waiting for the write buffer to empty
-    localparam [2:0] S_TRAIN_RD = 3'd6;  // training read of rank train_rank offered
-    localparam [2:0] S_TRAIN_WAIT = 3'd7;  // training read in flight
+    localparam integer STATE_W = 4;
+    localparam [STATE_W-1:0] S_IDLE = 4'd0;  // scrub timer running
+    localparam [STATE_W-1:0] S_SCRUB_RD = 4'd1;  // scrub read offered (unless held)
+    localparam [STATE_W-1:0] S_SCRUB_WAIT = 4'd2;  // scrub read in flight
+    localparam [STATE_W-1:0] S_SCRUB_WR = 4'd3;  // corrected line: forced RMW write offered
+    localparam [STATE_W-1:0] S_TRAIN_WR = 4'd4;  // training pattern write of rank train_rank
+    localparam [STATE_W-1:0] S_TRAIN_DRAIN = 4'd5;  // waiting for the write buffer to empty
+    localparam [STATE_W-1:0] S_TRAIN_RD = 4'd6;  // training read of rank train_rank offered
+    localparam [STATE_W-1:0] S_TRAIN_WAIT = 4'd7;  // training read in flight
+    localparam [STATE_W-1:0] S_SCRUB_HELD = 4'd8;  // write-back owed, waiting for the hold
 
-    reg  [2:0]          state_reg;
-    reg  [2:0]          state_next;
+    reg  [STATE_W-1:0]  state_reg;
+    reg  [STATE_W-1:0]  state_next;
+    reg                 offered_reg;  // a request was valid and not taken in the last cycle
     reg  [15:0]         timer_reg;
     reg  [LADDR_W-1:0]  scrub_addr_reg;
     reg  [RANK_W-1:0]   train_rank_reg;
@@ -114,6 +125,9 @@ module fl_scrub #(
     wire wr_take    = wr_req_valid && wr_req_ready;
     wire timer_done = (timer_reg == 16'd0);
     wire line_ok    = (rsp_data == train_pattern) && (rsp_uerr == 8'd0);
+    // A scrub request is shown only while not held, or once it has been shown (valid stays
+    // high until taken); under the hold one not yet shown is withdrawn before it is shown.
+    wire scrub_show = !maint_hold || offered_reg;
 
     // Next state.
     always @* begin
@@ -124,23 +138,35 @@ module fl_scrub #(
             S_IDLE: begin
                 if (train_req) begin
                     state_next = S_TRAIN_WR;
-                end else if (cfg_scrub_en && timer_done) begin
+                end else if (cfg_scrub_en && timer_done && !maint_hold) begin
                     state_next = S_SCRUB_RD;
                 end
             end
             S_SCRUB_RD: begin
+                // Held before it was shown: no read; the same line comes again after the hold.
                 if (rd_take) begin
                     state_next = S_SCRUB_WAIT;
+                end else if (!scrub_show) begin
+                    state_next = S_IDLE;
                 end
             end
             S_SCRUB_WAIT: begin
-                if (rsp_valid) begin
-                    state_next = rsp_cerr ? S_SCRUB_WR : S_IDLE;
+                if (rsp_valid && rsp_cerr) begin
+                    state_next = maint_hold ? S_SCRUB_HELD : S_SCRUB_WR;
+                end else if (rsp_valid) begin
+                    state_next = S_IDLE;
                 end
             end
             S_SCRUB_WR: begin
                 if (wr_take) begin
                     state_next = S_IDLE;
+                end else if (!scrub_show) begin
+                    state_next = S_SCRUB_HELD;
+                end
+            end
+            S_SCRUB_HELD: begin
+                if (!maint_hold) begin
+                    state_next = S_SCRUB_WR;
                 end
             end
             S_TRAIN_WR: begin
@@ -175,13 +201,15 @@ module fl_scrub #(
 
     always @(posedge clk) begin
         if (rst) begin
-            state_reg  <= S_IDLE;
-            train_done <= 1'b0;
-            train_pass <= {NUM_RANKS{1'b0}};
+            state_reg   <= S_IDLE;
+            offered_reg <= 1'b0;
+            train_done  <= 1'b0;
+            train_pass  <= {NUM_RANKS{1'b0}};
         end else begin
-            state_reg  <= state_next;
-            train_done <= train_done_next;
-            train_pass <= train_pass_next;
+            state_reg   <= state_next;
+            offered_reg <= (rd_req_valid && !rd_req_ready) || (wr_req_valid && !wr_req_ready);
+            train_done  <= train_done_next;
+            train_pass  <= train_pass_next;
         end
     end
 
@@ -197,11 +225,11 @@ module fl_scrub #(
         end
     end
 
-    // Scrub pacing: the timer reloads after each scrub read is taken.
+    // Scrub pacing: the timer reloads after each scrub read is taken and while held.
     always @(posedge clk) begin
         if (rst) begin
             timer_reg <= 16'd0;
-        end else if (rd_take && state_reg == S_SCRUB_RD) begin
+        end else if ((rd_take && state_reg == S_SCRUB_RD) || maint_hold) begin
             timer_reg <= cfg_scrub_interval;
         end else if (!timer_done) begin
             timer_reg <= timer_reg - 16'd1;
@@ -228,7 +256,7 @@ module fl_scrub #(
     assign meta_line[`FL_META_LAST]                 = 1'b1;
 
     wire in_train = (state_reg == S_TRAIN_RD);
-    assign rd_req_valid  = (state_reg == S_SCRUB_RD) || in_train;
+    assign rd_req_valid  = ((state_reg == S_SCRUB_RD) && scrub_show) || in_train;
     assign rd_req_laddr  = in_train ? train_laddr : scrub_addr_reg;
     assign rd_req_id     = {{(AXI_ID_W - 1){1'b0}}, in_train};
     assign rd_req_qos    = 4'd0;
@@ -237,16 +265,17 @@ module fl_scrub #(
     assign rd_req_decerr = 1'b0;
 
     wire wr_train = (state_reg == S_TRAIN_WR);
-    assign wr_req_valid = wr_train || (state_reg == S_SCRUB_WR);
+    assign wr_req_valid = wr_train || ((state_reg == S_SCRUB_WR) && scrub_show);
     assign wr_req_laddr = wr_train ? train_laddr : scrub_addr_reg;
     assign wr_req_qos   = 4'd0;
     assign wr_req_data  = wr_train ? train_pattern : {LINE_W{1'b0}};
     assign wr_req_strb  = wr_train ? {LINE_BYTES{1'b1}} : {LINE_BYTES{1'b0}};
     assign wr_req_rmw   = !wr_train;
 
-    // Every line is consumed in the cycle it arrives.
+    // Every line is consumed in the cycle it arrives. A write-back held for the wake is no
+    // work in the controller: nothing of it is queued, and it reads the line again when shown.
     assign rsp_ready  = 1'b1;
-    assign scrub_busy = (state_reg != S_IDLE);
+    assign scrub_busy = (state_reg != S_IDLE) && (state_reg != S_SCRUB_HELD);
 
     initial begin
         if (NUM_RANKS < 1 || NUM_RANKS > 2) begin

@@ -1,19 +1,18 @@
 // fl_power: power manager. One Q-channel per port (fl_power_qch: stop the port, wait for its
 // accepted transactions to complete, accept and gate its core clock, or deny on timeout), one
-// Q-channel for the controller (stop every port, drain every queue, the write buffer and the
-// ROB, put every rank in self-refresh, accept and gate the unit clock; an exit is a wake demand
-// to every rank), one low-power state machine per rank (fl_power_rank: power-down and
-// self-refresh), the DFI low-power handshake and the DRAM clock stop around self-refresh of all
-// ranks (tCKSRE after the last SRE, tCKSRX before the first SRX), and the request mux to the
-// scheduler (rank 0 first). A controller quiesce waits for initialization (timeout not
-// counted); a drain that does not finish within cfg_q_timeout cycles is denied: work the
-// controller cannot complete (a write burst whose data the master does not send) is never
-// dropped. port_stop is registered (it crosses into the port clocks). ctrl_sleep (registered)
-// says every rank is in self-refresh with nothing to do, for the controller units' clock gates.
-// The scheduler closes open banks before PDE and SRE and fl_bank enforces the low-power timing
-// from command to command; tCKSRE and tCKSRX are counted here (only those two of the timing set).
-// The DRAM frequency change sequencer (fl_power_freq) uses the same paths: port_stop and the
-// drain, the self-refresh request, the clock stop; while it is busy every Q-channel denies.
+// for the controller (stop every port, drain every queue, the write buffer and the ROB, put
+// every rank in self-refresh, accept and gate the unit clock; an exit wakes every rank), one
+// low-power state machine per rank (fl_power_rank: power-down and self-refresh), the DFI
+// low-power handshake, the DRAM clock stop around self-refresh of all ranks (tCKSRE after the
+// last SRE, tCKSRX before the first SRX) and the request mux to the scheduler (rank 0 first).
+// A controller quiesce waits for initialization (timeout not counted); a drain not finished in
+// cfg_q_timeout cycles is denied (work never dropped). Registered: port_stop (into the port
+// clocks); ctrl_sleep (every rank in self-refresh, nothing to do: the units' clock gates);
+// maint_hold (no new scrub work from the controller quiesce request to the end of its wake,
+// or while a frequency change is busy). The scheduler closes banks before PDE and SRE and
+// fl_bank enforces the low-power timing; tCKSRE and tCKSRX are counted here.
+// The frequency change sequencer (fl_power_freq) uses the same paths: port_stop and the drain,
+// the self-refresh request, the clock stop; while it is busy every Q-channel denies.
 // Latency: Q-channel wake from self-refresh to SRX request about 4 cycles after QREQn rises
 // (synchronizer not counted), plus the larger of the PHY's low-power release and tCKSRX.
 // Clock gates in fl_power_rank (idle counter) and fl_power_freq; test_en forces them on.
@@ -59,6 +58,9 @@ module fl_power #(
     // Every rank in self-refresh and nothing to do (registered): the scheduler, bank, refresh,
     // DFI datapath and init clocks may stop (cfg_cg_en)
     output reg                         ctrl_sleep,
+    // No new scrub read or write-back (registered): controller channel out of RUN (its request
+    // seen, not denied) until the wake is done, or a frequency change busy
+    output reg                         maint_hold,
     // controller state
     input  wire [NUM_RANKS-1:0]        rank_pend,      // work queued for the rank
     input  wire [NUM_RANKS-1:0]        maint_due,      // refresh or ZQCS owed (fl_refresh)
@@ -128,6 +130,8 @@ module fl_power #(
     wire core_idle = queues_idle && (&port_idle);
     wire core_drained = queues_idle && (&port_drained);
     reg  ctrl_sr_req_reg;
+    // The wake of a controller quiesce is done: not every rank in self-refresh, none leaving it.
+    wire ctrl_wake_done = !all_sr && !any_sr_exit;
 
     fl_power_qch u_qch_ctrl (
         .clk           (clk),
@@ -141,7 +145,7 @@ module fl_power #(
         .hold          (!init_done),
         .deny          (freq_busy),
         .done          (core_drained && all_sr && !any_sr_exit),
-        .wake_done     (!all_sr && !any_sr_exit),
+        .wake_done     (ctrl_wake_done),
         .stop          (ctrl_stop),
         .quiesced      (ctrl_quiesced),
         .waking        (ctrl_waking)
@@ -154,6 +158,20 @@ module fl_power #(
             ctrl_sr_req_reg <= 1'b0;
         end else begin
             ctrl_sr_req_reg <= ctrl_stop && qreq_n == 1'b0 && (core_drained || ctrl_sr_req_reg);
+        end
+    end
+
+    // Maintenance hold. With QREQn low in RUN the channel is in REQUEST in the next cycle, and
+    // EXIT goes to RUN with wake_done, so the register is high exactly while the channel is in
+    // REQUEST, STOPPED or EXIT (plus the first DENIED cycle). Hazard: without it a scrub read
+    // queued in STOPPED wakes a rank (its pending term), whatever CTRL.cg_en: the unit clock
+    // stops only with CTRL.cg_en, and the SoC may stop the controller's clock in STOPPED.
+    always @(posedge clk) begin
+        if (rst) begin
+            maint_hold <= 1'b1;
+        end else begin
+            maint_hold <= (!qreq_n && !qdeny) || (ctrl_stop && !(ctrl_waking && ctrl_wake_done))
+                          || freq_busy;
         end
     end
 

@@ -512,6 +512,7 @@ module fl_ddrc #(
     wire                          unit_clk_en;
     wire                          unit_clk;
     wire                          ctrl_sleep;
+    wire                          maint_hold;
     wire [NUM_RANKS*3-1:0]        pwr_state;
     wire                          train_req;
     wire                          train_done;
@@ -716,6 +717,7 @@ module fl_ddrc #(
         .rdq_credit          (rdq_credit),
         .wb_credit           (wb_credit),
         .wb_idle             (wb_idle),
+        .maint_hold          (maint_hold),
         // forwarded lines
         .fwd_req_valid       (fwd_req_valid),
         .fwd_req_ready       (fwd_req_ready),
@@ -1078,6 +1080,7 @@ module fl_ddrc #(
         .port_clk_en    (port_clk_en),
         .unit_clk_en    (unit_clk_en),
         .ctrl_sleep     (ctrl_sleep),
+        .maint_hold     (maint_hold),
         .rank_pend      (rank_pend),
         .maint_due      (maint_due),
         .sre_block      (sre_block),

@@ -91,6 +91,7 @@ module fl_ddrc_req #(
     input  wire                          rdq_credit,
     input  wire                          wb_credit,
     input  wire                          wb_idle,         // scrubber: buffer drained
+    input  wire                          maint_hold,      // scrubber: no new scrub work
     // ---------------------------------------------------------------- forwarded lines
     input  wire                          fwd_req_valid,   // read-queue releases
     input  wire                          fwd_req_ready,
@@ -207,6 +208,7 @@ module fl_ddrc_req #(
         .cfg_map_limit  (cfg_map_limit),
         .cfg_map_rank_pos(cfg_map_rank_pos),
         .wb_idle        (wb_idle),
+        .maint_hold     (maint_hold),
         .train_req      (train_req),
         .train_done     (train_done),
         .train_pass     (train_pass),
