@@ -8,8 +8,9 @@
 #                  placement wires on ASAP7
 #   make pnr       doorbell-cam unit by unit through the OpenROAD flow to routing, sign-off
 #                  timing at both corners (doc/signoff.rst)
-#   make gls       doorbell-cam's synthesized netlist in Icarus: outputs known after reset
-#                  from X, one write and read through the DFI
+#   make gls       doorbell-cam's synthesized netlist in Icarus with the RAM macro models
+#                  (checked first): outputs known after reset from X, one write and read
+#                  through the DFI
 #   make formal    SymbiYosys proofs of the small control blocks
 #   make coverage  line, branch, toggle and cover-point report of the last make test run
 #   make mutants   the mutation table, each planted fault in a copy against its test
@@ -133,8 +134,10 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr
 
-# The netlist comes from make -C syn netlist (the stock flow's synthesis of doorbell-cam).
+# The netlist comes from make -C syn netlist (the stock flow's synthesis of doorbell-cam). The
+# gate-level macro models are checked first (dv/gls/check_macro_models.py, half a minute).
 gls: venv
+	$(VPY) dv/gls/check_macro_models.py --build-root $(BUILD)/gls/models
 	$(MAKE) -C syn netlist
 	$(VPY) dv/gls/run_gls.py --netlist $(BUILD)/syn/netlist.v
 

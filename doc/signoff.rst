@@ -38,21 +38,49 @@ Targets
    ``1_2_yosys.v``.
 
 ``make gls``
-   ``make netlist``, then ``dv/gls/run_gls.py``: the netlist in Icarus with the platform's
-   ASAP7 RVT cell models and ``empty.v``, ``-gno-specify``, timescale 1ns/1ps, in the top-level
-   testbench wrapper, no initial values (every flop starts at X). The test
-   ``dv/gls/test_gls.py`` checks that after the system reset every top-level output other than
-   a data bus (``s_axi_rdata``, ``s_apb_prdata``, ``dfi_wrdata_pN``, ``dfi_wrdata_mask_pN``) is 0
-   or 1, then brings the controller up over APB and writes and reads back two beats through
-   AXI port 0, the DFI, the DFI PHY model and the DDR4 device model (``dv/model``); the
-   scoreboard checks data and responses against the reference model. Icarus runs no
-   concurrent assertions, so the wrapper's DFI checker instance is left out of this build, and
-   the wrapper's arbiter grant record and occupancy counters (which read internal nets of
+   ``dv/gls/check_macro_models.py`` (the macro models' check, below), ``make netlist``, then
+   ``dv/gls/run_gls.py``: the netlist in Icarus with the platform's ASAP7 RVT cell models and
+   ``empty.v``, the gate-level macro models (below), ``-gno-specify``, timescale 1ns/1ps, in
+   the top-level testbench wrapper, no initial values (every flop starts at X). Before
+   simulating, every cell type the netlist instantiates must have a definition (netlist, cell
+   models or macro models) and every macro of ``syn/asap7_macros.txt`` a model; otherwise the
+   run fails. The test ``dv/gls/test_gls.py`` checks that after the system reset every
+   top-level output other than a data bus (``s_axi_rdata``, ``s_apb_prdata``,
+   ``dfi_wrdata_pN``, ``dfi_wrdata_mask_pN``) is 0 or 1, then brings the controller up over
+   APB and writes and reads back two beats through AXI port 0, the DFI, the DFI PHY model and
+   the DDR4 device model (``dv/model``), then writes eight lines and reads them back with port
+   0's RREADY held low for 300 core cycles: a line that arrives while the port cannot take it
+   is stored in the ROB's line RAM (the macros of a netlist) and released from it later,
+   where a line taken as it arrives bypasses the RAM, as the first read does. The scoreboard
+   checks data and responses against the reference model. Icarus runs no concurrent
+   assertions, so the wrapper's DFI checker instance is left out of this build, and the
+   wrapper's arbiter grant record and occupancy counters (which read internal nets of
    ``fl_ddrc`` that a synthesized netlist does not keep) read 0; the test starts no grant
-   monitor, and its read is issued after the write's B, so the reference model's time-window
-   check gives each byte one expected value. ``dv/gls/run_gls.py --rtl`` runs the same test on
-   the RTL (generic common cells) in the same harness: a check of the harness and of the
-   RTL's reset values in minutes, not a gate-level result and not a target.
+   monitor, and every read is issued after its write's B, so the reference model's
+   time-window check gives each byte one expected value. ``dv/gls/run_gls.py --rtl`` runs the
+   same test on the RTL (generic common cells) in the same harness: a check of the harness and
+   of the RTL's reset values in minutes, not a gate-level result and not a target.
+
+Gate-level macro models (``dv/gls/asap7_macros_gls.v``)
+   The wrappers can instantiate the nine fakeram7 and three fakeregfile macros of
+   ``syn/asap7_macros.txt``; the flow keeps them as black boxes, so the netlist instantiates
+   them (doorbell-cam: the four fakeregfile_64x64 of the ROB line RAM; camera-soc: eight
+   fakeregfile_64x64 and six fakeram7_64x256). The harness simulates each with its own model,
+   written from the macro's LEF pins and Liberty memory, clock and setup/hold groups: fakeram7
+   one port, whole-word write, one-cycle read; fakeregfile one write and one read port, bit
+   write mask (active high assumed); read data held when not read. Known inputs give no X; an
+   X enable, address or mask bit, or a possible clock edge, gives X in every bit it may have
+   changed (memory words and read data), and a fakeregfile read of the word written at the
+   same edge gives X where the write changes it. Inputs are sampled as they were 1 ps before
+   the clock edge, so that a zero-delay netlist's flops, and a clock that arrives some delta
+   cycles late, give the clocked result. The file is named in no RTL list and defines the
+   same module names as ``rtl/tech/asap7/asap7_sim.f`` (the RTL models), so the two cannot be
+   compiled together. ``dv/gls/check_macro_models.py`` checks the models: the pins of every
+   model against the macro's LEF; ``dv/gls/fl_ram_models_tb.v``, the ASAP7 wrapper tiled onto
+   the models against the generic RAM of ``rtl/common`` on 3,000 cycles of random traffic, for
+   15 sizes that together tile onto all twelve macros (each size names the macro it must
+   tile onto); ``dv/gls/fl_ram_models_xtb.v``, 31 directed checks of hold, X and same-edge
+   behaviour on fakeram7_64x21 and fakeregfile_32x46.
 
 Control outputs after reset
    The AXI B and R payload comes from the storage of the port's asynchronous FIFO, which is
@@ -446,6 +474,25 @@ restarted after ``make -C syn budgets``)
    after 3.5 hours (13:12 to 16:43 UTC, stopped then), so the scheduler at camera-soc has no
    timing after placement.
 
+``make gls NUM_CORES=2`` on the RTL of commit fea828d
+   PASS (3.5 min, with the netlist already built by the same ``make netlist``).
+   ``dv/gls/check_macro_models.py``: the pins of the twelve models match their LEF; the 15
+   wrapper sizes (all twelve macros tiled onto) equal the generic RAMs over 3,000 random
+   cycles each; the 31 directed checks pass. Each of seven faults planted in copies of the
+   models (X enable read as 0, read data X when not read, OR-write, no input skew, mask
+   polarity, no X for a same-edge read and write, fakeregfile read data not held) fails the
+   check. ``make netlist``: 236,201 cells, 36,632 flops (all DFFHQx4), 16 ICG cells, four
+   fakeregfile_64x64 (the ROB line RAM), 32,929.8 um2; synthesis 25 min (Yosys 1,240 s of
+   processor time). ``dv/gls/run_gls.py`` on that netlist: after the system reset 0 of the 67
+   control outputs are X or Z; bring-up, the two-beat write and read and the eight lines
+   through the ROB's line RAM pass against the reference model (9 writes, 9 reads, 34 R
+   beats; ACT 8, WR 9, RD 9 at the device model), 3,975.0 ns (1,427 core cycles) simulated
+   in 123 s. The harness of the parent commit stops on the same netlist in elaboration
+   (``Unknown module type: fakeregfile_64x64``, four instances). With a copy of the models
+   whose write mask is inverted (no word written), the test fails on X read data at port 0;
+   without the eight-line step it passed with that copy (its one read bypasses the RAM; run on
+   the RTL with the ASAP7 wrappers and the models, outside the targets).
+
 ``make gls`` on the RTL of commit 6d75c21
    Run from a copy of that commit (NUM_CORES=1 for synthesis, beside two layout runs). PASS.
    ``make netlist``: 257,916 cells, 41,261 flops (all DFFHQx4), no macros, 35,188.8 um2;
@@ -558,6 +605,9 @@ restarted after ``make -C syn budgets``)
 Not run, and why
 ----------------
 
+- Gate-level simulation of camera-soc (eight fakeregfile_64x64, six fakeram7_64x256): not a
+  target. The doorbell-cam netlist holds no fakeram7, so the fakeram7 models are checked by
+  ``dv/gls/check_macro_models.py`` only.
 - ``make pnr`` as a whole: 15 of the 16 doorbell-cam units were not laid out (``fl_axi_port``,
   ``fl_scrub``, ``fl_arb``, ``fl_addr_map__u_map_rd``, ``fl_addr_map__u_map_wr``, ``fl_wbuf``,
   ``fl_rdq``, ``fl_wrq``, ``fl_bank``, ``fl_refresh``, ``fl_dfi``, ``fl_rob``, ``fl_init``,

@@ -244,6 +244,8 @@ Simulation models: the platform's ``.v`` models OR the write data into the array
 when ``ce_in`` is low, and its ``fakeregfile`` model has one-port pins. ``rtl/tech/asap7/sim``
 holds models with the real pins: full-word write, one-cycle read, X after a write cycle
 (``fakeram7``) or for a same-address read and write (``fakeregfile``), output held otherwise.
+Gate-level simulation of a netlist uses other models of the same macros
+(``dv/gls/asap7_macros_gls.v``; Sign-off flow, "Gate-level macro models").
 
 Pick and count cells
 --------------------

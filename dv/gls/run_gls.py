@@ -4,9 +4,12 @@
 Usage: run_gls.py [--netlist FILE | --rtl] [--config doorbell_cam] [--build-root DIR]
 
 The netlist (make -C syn netlist: the stock flow's synthesis, 1_2_yosys.v) is simulated with
-the ASAP7 RVT cell models of the flow's platform and its empty.v, timing checks and delays off
-(-gno-specify), timescale 1ns/1ps, inside the top-level testbench wrapper dv/tb/fl_ddrc_tb.sv
-(edited for Icarus and a netlist: see icarus_wrapper).
+the ASAP7 RVT cell models of the flow's platform and its empty.v, and the gate-level models of
+the RAM macros (dv/gls/asap7_macros_gls.v), timing checks and delays off (-gno-specify),
+timescale 1ns/1ps, inside the top-level testbench wrapper dv/tb/fl_ddrc_tb.sv (edited for
+Icarus and a netlist: see icarus_wrapper). Every cell type that the netlist instantiates must
+be defined by the netlist, the cell models or the macro models, and every macro of
+syn/asap7_macros.txt must have a model; otherwise the run fails before simulating.
 Nothing has an initial value: every flop of the netlist starts at X. The netlist's module is
 renamed fl_ddrc_gates and wrapped by a generated fl_ddrc that takes the wrapper's parameters
 and refuses (at time 0) any that differ from the configuration the netlist was built for.
@@ -28,6 +31,53 @@ from dv.model.fl_cfg import FlCfg  # noqa: E402
 
 FLOW_HOME = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
 CELLS = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell"
+MACRO_MODELS = REPO / "dv" / "gls" / "asap7_macros_gls.v"
+MACRO_LIST = REPO / "syn" / "asap7_macros.txt"
+VERILOG_WORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "supply0",
+                 "supply1", "parameter", "localparam", "tri", "integer", "endmodule"}
+
+
+def defined_modules(path):
+    """The module names a Verilog file defines (in the macro models, also by their
+    FL_GLS_FAKERAM7 and FL_GLS_FAKEREGFILE lines)."""
+    text = path.read_text()
+    return set(re.findall(r"^\s*module\s+(\w+)", text, re.M)
+               + re.findall(r"^`FL_GLS_FAKE\w+\((\w+),", text, re.M))
+
+
+def instantiated_cells(text):
+    """{cell type: count} of the instances in a structural netlist (escaped names allowed)."""
+    counts = {}
+    for kind in re.findall(r"^\s*([A-Za-z_][\w$]*)\s+(?:#\s*\(.*?\)\s*)?(?:\\\S+|[A-Za-z_][\w$]*)"
+                           r"\s*\(", text, re.M | re.S):
+        if kind not in VERILOG_WORDS:
+            counts[kind] = counts.get(kind, 0) + 1
+    return counts
+
+
+def check_cells(netlist_text, cells):
+    """The macro cells of the netlist: {type: count}. Exits if an instantiated cell type has no
+    definition, or a macro of syn/asap7_macros.txt has no gate-level model."""
+    macros = [ln.strip() for ln in MACRO_LIST.read_text().splitlines()
+              if ln.strip() and not ln.startswith("#")]
+    models = defined_modules(MACRO_MODELS)
+    missing = sorted(set(macros) - models)
+    if missing:
+        sys.exit(f"run_gls.py: FAIL, no gate-level model in {MACRO_MODELS} for "
+                 f"{' '.join(missing)} (syn/asap7_macros.txt)")
+    known = set(models)
+    for c in cells:
+        known |= defined_modules(c)
+    netlist_modules = set(re.findall(r"^\s*module\s+(\w+)", netlist_text, re.M))
+    clash = sorted(netlist_modules & models)
+    if clash:
+        sys.exit(f"run_gls.py: FAIL, the netlist defines macro modules {' '.join(clash)}")
+    used = instantiated_cells(netlist_text)
+    undefined = sorted(set(used) - known - netlist_modules)
+    if undefined:
+        sys.exit("run_gls.py: FAIL, cells of the netlist with no simulation model: "
+                 + " ".join(f"{k} ({used[k]})" for k in undefined))
+    return {k: n for k, n in sorted(used.items()) if k in models}
 
 
 def gate_wrapper(netlist, out, cfg):
@@ -153,7 +203,11 @@ def main():
         for c in cells:
             if not c.is_file():
                 sys.exit(f"run_gls.py: no cell model {c}")
-        srcs = [str(c) for c in cells] + [str(gates)]
+        macros = check_cells(args.netlist.read_text(), cells)
+        print("run_gls.py: macro cells in the netlist: "
+              + (", ".join(f"{n} {k}" for k, n in macros.items()) or "none")
+              + f" (models: {MACRO_MODELS.relative_to(REPO)})")
+        srcs = [str(c) for c in cells] + [str(MACRO_MODELS), str(gates)]
         design = f"{args.config} netlist {args.netlist}"
     wrapper = bdir / "fl_ddrc_tb.sv"
     icarus_wrapper(wrapper)

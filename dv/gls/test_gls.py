@@ -1,8 +1,10 @@
 """Gate-level test (dv/gls/run_gls.py, Icarus, synthesized netlist, every flop starting at X):
 after the system reset every top-level output of the netlist other than a data bus is 0 or 1,
 then bring-up over APB and one directed write and read back through AXI port 0, the DFI, the
-DFI PHY model and the DDR4 device model; the scoreboard checks the read data and responses
-against the reference model, the device and PHY models check the DFI and DDR4 rules."""
+DFI PHY model and the DDR4 device model, then eight line writes and their reads with port 0's
+RREADY held low, so that read lines pass through the read reorder buffer's line RAM; the
+scoreboard checks the read data and responses against the reference model, the device and
+PHY models check the DFI and DDR4 rules."""
 
 import os
 
@@ -60,6 +62,8 @@ class DeselectDontCare:
 class FlGlsTest(FlBaseTest):
     SEED = 3
     RESET_BEFORE_PHY = 16
+    LINES = 8
+    HOLD_CYCLES = 300
     unknown_after_reset = ["(reset check not reached)"]
 
     def configure(self, tb):
@@ -117,3 +121,30 @@ class FlGlsTest(FlBaseTest):
         if self.sb.n_b != 1 or self.sb.n_r_beats != 2:
             raise FlTestFailure(f"expected 1 write response and 2 read beats, scoreboard saw "
                                 f"{self.sb.n_b} and {self.sb.n_r_beats}")
+        await self.lines_through_rob_ram(base + 0x1000)
+
+    async def lines_through_rob_ram(self, base):
+        """Whole-line reads of port 0 with its RREADY held low for HOLD_CYCLES: a line whose
+        port cannot take it stays in the read reorder buffer's line RAM (RAM macros in a
+        netlist) and is released from it later; a line the port can take as it arrives
+        bypasses the RAM, as the read above does. LINES lines are written first and read
+        back in one batch, each checked by the scoreboard."""
+        g = self.gen
+        line = self.cfg.LINE_BYTES
+        beats = line // self.cfg.AXI_BYTES
+        n_b, n_r = self.sb.n_b, self.sb.n_r_beats
+        writes = [g.write(0, base + i * line, bytes((0x31 + 13 * i + 5 * j) & 0xFF
+                                                    for j in range(line)), axi_id=3)
+                  for i in range(self.LINES)]
+        await self.run_bursts(writes)
+        rready = self.env.pifs[0].r
+        rready.pause = True
+        reads = [g.read(0, base + i * line, line, axi_id=4) for i in range(self.LINES)]
+        await self.run_bursts(reads, wait=False)
+        await ClockCycles(self.dut.core_clk, self.HOLD_CYCLES)
+        rready.pause = False
+        await self.wait_bursts(reads)
+        if self.sb.n_b - n_b != self.LINES or self.sb.n_r_beats - n_r != self.LINES * beats:
+            raise FlTestFailure(f"expected {self.LINES} write responses and "
+                                f"{self.LINES * beats} read beats, scoreboard saw "
+                                f"{self.sb.n_b - n_b} and {self.sb.n_r_beats - n_r}")
