@@ -91,8 +91,13 @@ asynchronously; each is synchronized in its own domain. Assert them together, fo
 cycles of the slowest clock with the clocks running, and release them in any order. Keep
 ``qreq_n`` and ``s_qreq_n`` stable over the release of ``core_rst_n``: each Q-channel leaves
 reset in Q_STOPPED when its QREQn is low then (QACCEPTn stays low) and goes Q_EXIT to Q_RUN,
-raising QACCEPTn, when it is high (AMBA Low Power Interface Specification, Q-Channel). The
-asynchronous FIFOs between a port and the core do not support resetting one side alone. After
+raising QACCEPTn, when it is high (AMBA Low Power Interface Specification, Q-Channel). In reset
+``qaccept_n``, ``qdeny``, ``s_qaccept_n`` and ``s_qdeny`` are low from the third rising
+``core_clk`` edge at which ``core_rst_n`` is low (the two stages of the core reset synchronizer,
+then the output register; an asynchronous fall may miss the first edge, so at most four edges
+after the fall) until the core reset ends (two ``core_clk`` edges after ``core_rst_n`` rises,
+plus up to one of sampling); they are registers and do not follow the pin. The asynchronous
+FIFOs between a port and the core do not support resetting one side alone. After
 reset the controller waits for software: no AXI request is accepted before ``STATUS.init_done``.
 
 AXI ports

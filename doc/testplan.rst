@@ -39,10 +39,10 @@ Environment
   combinational checkers saw half-settled values).
 - Assertions and reset: the wrapper runs ``$assertoff`` at time 0 and ``$asserton`` once the
   core reset input has been low for 32 core cycles (every synchronized reset has then been
-  reached); a later system reset runs ``$assertkill`` at its falling edge (the masters drop
-  their valids at once, the synchronized resets follow a few cycles later) and re-arms the same
-  way. ``tb_assert_on`` shows the state; a test fails if it is not on at the end of a reset. The
-  AXI endpoints are held in reset until the test releases the port's reset.
+  reached); from then on they stay on through every later reset, each checker judging its
+  reset rules against the reset its interface defines. ``tb_assert_on`` shows the state; a
+  test fails if it is not on at the end of a reset. The AXI endpoints are held in reset until
+  the test releases the port's reset.
 - Bound checkers: AXI4 per port, Q-channel and APB4 protocol checkers (``fl_ddrc_bind``), the
   common cells' checkers (``fl_cells_bind``), and one rule of the internal interfaces: a WR of
   write-queue entry i never goes on the command bus while its q_fill is set (the fill RD comes
@@ -55,9 +55,14 @@ Environment
   controller's reaction together, QREQn being asynchronous), each signal's change rules, no
   transaction outstanding in Q_STOPPED, QACTIVE high once transactions have been outstanding
   for 6 core cycles (the port's asynchronous FIFO, a register, one cycle of clock phase), and,
-  with the plusarg ``+fl_qch_reset_rule`` (given to ``test_qch_reset_rule`` only, since the RTL
-  breaks the rule in every reset), the device reset rule: QACCEPTn and QDENY low in reset,
-  Q_STOPPED from reset until QREQn rises. The transaction queues and the write data buffer
+  always on, the device reset rule: QACCEPTn and QDENY low from the third core clock edge at
+  which ``core_rst_n`` is low until the synchronized core reset ends (``r_reset_low``;
+  parameter ``RESET_LATENCY``, integration guide, "Resets"), and Q_STOPPED from reset until
+  QREQn rises (``r_reset_exit``). Its other rules are off while ``core_rst_n`` or the
+  synchronized core reset is. The proof checker ``fl_power_qch_chk`` (below) has the same
+  two rules on the power manager's internal reset, on only with the plusarg
+  ``+fl_qch_reset_rule`` (``dv/run.py`` TEST_PLUSARGS gives it to ``test_qch_reset_rule``
+  only). The transaction queues and the write data buffer
   have checkers of their own (``fl_queue_bind``), with shadows kept from their interfaces:
   allocation only into free entries or lines (read queue, write queue, write-buffer lines),
   issues and forwards only of held entries, the forward request handshake (held until ready,
@@ -83,8 +88,11 @@ Environment
   aligned address, no INCR burst across 4 KB; WSTRB only on the beat's byte lanes, a FIXED
   burst on the lanes of its address every beat), so that a test sending an illegal burst
   fails, and the reset rules (A3.1.2: AWVALID, WVALID, ARVALID, BVALID, RVALID low while
-  ARESETn is low) as procedural checks that ``$assertkill`` does not switch off, so they hold
-  through every reset.
+  ARESETn is low) as procedural checks outside the assertion control, judged on the ARESETn
+  pin (the ports mask BVALID and RVALID with it), so they hold through every reset. Its other
+  rules are off while ARESETn (the pin or the port's synchronized reset) or the core reset
+  synchronized to the port clock is asserted: the core reset resets the port side of the
+  port's FIFOs, and transactions outstanding at a core reset are lost.
 - DFI checker (``fl_dfi_chk``, instantiated by the wrapper on the DFI pins): command
   encodings, one command per phase, one column and one row command per cycle, a column and a
   row command never on one phase, CKE changes only as SRE/PDE/PDX/SRX, nothing but the exit
@@ -466,6 +474,17 @@ test_core_port_reset     core_rst_n, apb_presetn and every ARESETn under traffic
                          STATUS.init_done; requests presented after the release answered (a
                          line written before reads as initial DRAM data); PORT_RD_OUT reads
                          taken at once with RREADY low; random traffic after
+test_system_reset        core_rst_n, apb_presetn and every ARESETn low together just after a core
+                         clock edge, 20 APB cycles, released in a random order, four rounds
+                         under traffic (transactions open, required): every Q-channel in
+                         Q_RUN; the controller's in Q_STOPPED (its QREQn raised inside the
+                         reset); port 0's in Q_STOPPED; port 0's in Q_DENIED (a write burst
+                         half accepted), port 0's QREQn low over the release in the last two;
+                         QACCEPTn and QDENY of every channel low from the third core edge of
+                         the reset (the test at every edge, and ``fl_qch_chk``), the checkers
+                         never off; Q_STOPPED after the release while QREQn is low, QACCEPTn
+                         high after it rises; no QDENY; re-initialization and random traffic
+                         with the model's data
 test_port_reset_quiesce  CTRL.cg_en; per port: ARESETn pulsed in a controller Q_STOPPED (stays
                          stopped, every rank in self-refresh, no AR/AW taken, QACTIVE for the
                          presented requests, answered after the wake); ARESETn pulsed in the
@@ -1018,11 +1037,14 @@ low (``s_deny_fall``); QACTIVE tied low (``s_active_busy``); QACCEPTn rises in Q
 activity (``s_accept_rise``); a request taken with QREQn high when idle (``s_accept_fall``);
 QDENY raised at the end of Q_EXIT (``s_deny_rise``); QACCEPTn low in reset, then Q_RUN with
 QREQn low (``r_reset_exit``, test_qch_reset_rule, with the proof checkers left out of that
-build). The controller rules fail on faults in copies of the testbench's Q-channel driver in
-test_qchannel (``m_req_rise``, ``m_req_fall``; table). test_qch_reset_rule passes on the RTL of
-the table (doorbell-cam), also with the plusarg ``+fl_qch_reset_rule``, which alone switches on
-``fl_power_qch_chk`` ``r_reset_low`` and ``r_reset_exit``: ``dv/run.py`` passes no such plusarg,
-so no regression run checks those two (the pin checker's ``r_*`` rules are always on).
+build); the output registers cleared from the second cycle of the synchronized reset only, so
+QACCEPTn is still high at the fourth core edge of ``core_rst_n`` low (``r_reset_low``, at the
+first system reset of test_system_reset; ``RESET_LATENCY`` 3). The controller rules fail on
+faults in copies of the testbench's Q-channel driver in test_qchannel (``m_req_rise``,
+``m_req_fall``; table). test_qch_reset_rule passes on the RTL of the table (doorbell-cam), also
+with the plusarg ``+fl_qch_reset_rule``, which alone switches on ``fl_power_qch_chk``
+``r_reset_low`` and ``r_reset_exit`` (``dv/run.py`` TEST_PLUSARGS gives it to
+test_qch_reset_rule only; the pin checker's ``r_*`` rules are always on).
 
 Queue and write-buffer checkers (``fl_queue_bind``): planted faults in copies (doorbell-cam,
 test_smoke, test_race_drain, test_race_rmw, test_strobes): ``fl_wrq`` write-after-read

@@ -144,6 +144,9 @@ TESTS = [
     # The core reset with the port resets under traffic, asserted at different times and
     # released in either order.
     ("test_core_port_reset", 721, CONFIGS),
+    # The system reset at a core clock edge with the bound checkers on, every Q-channel in
+    # Q_RUN, the controller's or a port's in Q_STOPPED, a port's in Q_DENIED.
+    ("test_system_reset", 741, CONFIGS),
     # Write buffer: write-in while the drain runs at the full WR rate (RAM bank figures).
     ("test_wbuf_stream", 651, CONFIGS),
     # Clock-gate enables of the register file and the power manager: an address-map apply as

@@ -45,10 +45,12 @@ DENIED                 QDENY high; traffic resumes; QDENY falls after QREQn rise
 Rules:
 
 1. Reset (AMBA Low Power Interface Specification, Q-Channel, device reset). In reset QACCEPTn
-   and QDENY are low and the state follows the synchronized QREQn: a channel whose QREQn is low
-   at the reset exit leaves reset in STOPPED (quiescent: its port takes nothing, its clock is
-   gated with ``CTRL.cg_en``); one whose QREQn is high leaves it in EXIT and goes to RUN,
-   raising QACCEPTn, in the first cycle after the reset. A reset never draws a QDENY.
+   and QDENY are low, from the third core clock edge at which ``core_rst_n`` is low (integration
+   guide, "Resets": the reset synchronizer's two stages, then these registers), and the state
+   follows the synchronized QREQn: a channel whose QREQn is low at the reset exit leaves reset
+   in STOPPED (quiescent: its port takes nothing, its clock is gated with ``CTRL.cg_en``); one
+   whose QREQn is high leaves it in EXIT and goes to RUN, raising QACCEPTn, in the first cycle
+   after the reset. A reset never draws a QDENY.
    port_stop is high in reset (STOPPED and EXIT both stop the port). A port's core side reports
    idle from the core reset until the end of the reset handshake that follows it (the port
    domain is held through it and has taken nothing), so a port quiescent from reset is idle

@@ -16,8 +16,8 @@
 // exceed the accepted AR beats; at most RD_OUT read and WR_OUT write bursts accepted and not
 // yet answered (last R beat, B) at any time.
 // Capacity of the checker itself (labels c_*): W may lead AW by fewer than WQD bursts.
-// rst must cover the raw AXI reset as well as the port's synchronized reset: masters drop
-// their valids as soon as ARESETn falls.
+// rst must cover the raw AXI reset as well as the port's synchronized reset (masters drop
+// their valids as soon as ARESETn falls) and every other reset of the slave's outputs.
 module fl_axi_chk #(
     parameter integer AXI_DATA_W = 128,
     parameter integer AXI_ID_W   = 8,

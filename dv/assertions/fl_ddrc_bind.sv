@@ -1,12 +1,15 @@
 // fl_ddrc_bind: the protocol checkers of fl_ddrc, bound into every fl_ddrc instance by the
 // bind directive at the end of this file (ports connect by name to fl_ddrc's ports and wires).
-// - one fl_axi_chk per AXI port on its port clock, disabled by the raw ARESETn or the port's
-//   synchronized reset: bound into each fl_ddrc_port at the end of this file (the port reset
-//   synchronizer is inside the port subsystem);
+// - one fl_axi_chk per AXI port on its port clock, disabled by the raw ARESETn, the port's
+//   synchronized reset or the core reset synchronized to the port clock (it resets the port
+//   side of the port's FIFOs: transactions outstanding at a core reset are lost): bound into
+//   each fl_ddrc_port at the end of this file (both synchronizers are inside the port
+//   subsystem);
 // - fl_dfi_chk is not bound here: the testbench wrapper instantiates it on the DFI pins with
 //   the latencies the testbench programmed (dv/tb/fl_ddrc_tb.sv);
 // - fl_qch_chk on the Q-channel pins: the port channels (each with its port's AXI4 handshakes)
-//   and the controller channel (with every port's handshakes);
+//   and the controller channel (with every port's handshakes); its reset rule is judged from
+//   the core reset pin, the other rules are off while the pin or the synchronized reset is;
 // - fl_apb_chk on the APB4 slave, APB clock;
 // - fl_freq_chk on the frequency-change handshake and the Q-channel denial while it is busy;
 // - one rule of the internal interfaces (architecture document, "Transaction queues"): a WR of
@@ -171,6 +174,7 @@ module fl_ddrc_bind #(
         .PORT_MAP (PORT_DIAG)
     ) u_qch_port_chk (
         .clk      (core_clk),
+        .rst_n    (core_rst_n),
         .rst      (core_chk_rst),
         .qreq_n   (s_qreq_n),
         .qaccept_n(s_qaccept_n),
@@ -198,6 +202,7 @@ module fl_ddrc_bind #(
         .PORT_MAP ({NUM_PORTS{1'b1}})
     ) u_qch_ctrl_chk (
         .clk      (core_clk),
+        .rst_n    (core_rst_n),
         .rst      (core_chk_rst),
         .qreq_n   (qreq_n),
         .qaccept_n(qaccept_n),
@@ -292,7 +297,7 @@ bind fl_ddrc_port fl_axi_chk #(
 ) u_axi_chk (
     .aclk    (s_axi_aclk),
     .aresetn (s_axi_aresetn),
-    .rst     (port_rst || !s_axi_aresetn),
+    .rst     (port_rst || port_core_rst || !s_axi_aresetn),
     .awid    (s_axi_awid),
     .awaddr  (s_axi_awaddr),
     .awlen   (s_axi_awlen),

@@ -13,16 +13,27 @@
 // Q_RUN (1,1,0), Q_REQUEST (0,1,0), Q_STOPPED (0,0,0), Q_EXIT (1,0,0), Q_DENIED (0,1,1),
 // Q_CONTINUE (1,1,1); QACCEPTn low with QDENY high is no state. Labels s_* are device rules,
 // m_* controller rules (a failure there is a testbench bug), r_* the device reset rule.
+// Device reset, judged against the reset the integration guide defines ("Resets"): QACCEPTn
+// and QDENY are registers cleared by the synchronized core reset, so they are low from the
+// RESET_LATENCY-th core clock edge at which the reset pin rst_n is low until the synchronized
+// reset ends (rst low); rst covers the pin and the synchronized reset and disables the other
+// rules from the pin's fall on.
 // QREQn is asynchronous: a sample may show the device's answer and the controller's reaction
 // to it together; the state sequence accepts that pair.
 module fl_qch_chk #(
     parameter integer             N           = 1,
     parameter integer             NUM_PORTS   = 1,
     parameter [N*NUM_PORTS-1:0]   PORT_MAP    = {N * NUM_PORTS{1'b1}},
-    parameter integer             QACTIVE_LAG = 6
+    parameter integer             QACTIVE_LAG = 6,
+    // Core clock edges with the reset pin low until QACCEPTn and QDENY are low: the two stages
+    // of the core reset synchronizer and the output register (integration guide, "Resets";
+    // power manager unit page, "Q-channel", rule 1).
+    parameter integer             RESET_LATENCY = 3
 ) (
-    // device clock and reset (core domain)
+    // device clock and reset (core domain): the reset pin (active low, asynchronous) and the
+    // device's reset (the synchronized reset or the pin)
     input wire                 clk,
+    input wire                 rst_n,
     input wire                 rst,
     // Q-channels, at the pins
     input wire [N-1:0]         qreq_n,
@@ -75,6 +86,26 @@ module fl_qch_chk #(
         end
     endfunction
 
+
+    initial begin
+        if (RESET_LATENCY < 1 || RESET_LATENCY > 15) begin
+            $error("fl_qch_chk: RESET_LATENCY must be 1 to 15");
+            $finish;
+        end
+    end
+
+    // Core clock edges, up to the latest, at which the reset pin was low (saturating). Checker
+    // state that only the pin drives starts from its declaration value (simulation only).
+    reg [3:0] pin_low_edges = 4'd0;
+    // The reset rule has started (RESET_LATENCY edges of the pin low) and the device is still
+    // in reset.
+    reg       reset_reached = 1'b0;
+    always @(posedge clk) begin
+        pin_low_edges <= rst_n ? 4'd0 : (pin_low_edges == 4'hf) ? 4'hf : pin_low_edges + 4'd1;
+        reset_reached <= rst && (reset_reached || (pin_low_edges >= RESET_LATENCY));
+    end
+    // The device reset as the integration guide defines it, in which QACCEPTn and QDENY are low.
+    wire in_reset = (pin_low_edges >= RESET_LATENCY) || (reset_reached && rst);
 
     // QREQn low from reset on, not yet risen: the interface must stay in Q_STOPPED.
     reg [N-1:0] low_from_reset;
@@ -201,12 +232,14 @@ module fl_qch_chk #(
                 ($past(qaccept_n[gc]) == $past(qdeny[gc])) || (qaccept_n[gc] == qdeny[gc]))
             else $error("fl_qch_chk: channel %0d QREQn rose outside Q_STOPPED or Q_DENIED", gc);
 
-            // Device reset: QACCEPTn and QDENY low in reset, so the interface leaves reset in
-            // Q_STOPPED when QREQn is low (Q_EXIT when it is high).
+            // Device reset: QACCEPTn and QDENY low in reset (from RESET_LATENCY edges of the
+            // pin low), so the interface leaves reset in Q_STOPPED when QREQn is low (Q_EXIT
+            // when it is high).
             r_reset_low :
             assert property (@(posedge clk) disable iff (1'b0)
-                rst |-> !qaccept_n[gc] && !qdeny[gc])
-            else $error("fl_qch_chk: channel %0d QACCEPTn or QDENY high in reset", gc);
+                in_reset |-> !qaccept_n[gc] && !qdeny[gc])
+            else $error("fl_qch_chk: channel %0d QACCEPTn or QDENY high in reset (%0d %s)", gc,
+                        RESET_LATENCY, "core clock edges after the reset pin fell");
             r_reset_exit :
             assert property (@(posedge clk) disable iff (1'b0)
                 !rst && low_from_reset[gc] |-> !qaccept_n[gc] && !qdeny[gc])

@@ -104,15 +104,15 @@ WRAPPER_INTERNALS = {"u_req.a_rd_valid", "u_req.a_rd_req", "u_req.a_rd_decerr", 
 
 
 def icarus_wrapper(out):
-    """dv/tb/fl_ddrc_tb.sv for Icarus: its three assertion-control calls ($assertoff, $asserton,
-    $assertkill) removed (Icarus has no such tasks), its DFI checker instance removed (a bound
+    """dv/tb/fl_ddrc_tb.sv for Icarus: its two assertion-control calls ($assertoff, $asserton)
+    removed (Icarus has no such tasks), its DFI checker instance removed (a bound
     SystemVerilog checker with concurrent assertions, which Icarus does not run; a gate-level
     build has no checkers), and its reads of fl_ddrc internals tied to 0 (WRAPPER_INTERNALS).
     Any change of the wrapper that these edits do not match stops the run."""
     text = (REPO / "dv" / "tb" / "fl_ddrc_tb.sv").read_text()
     text, n = re.subn(r"\$assert(off|on|kill)\s*;", ";", text)
-    if n != 3:
-        sys.exit(f"run_gls.py: expected 3 assertion-control calls in the wrapper, found {n}")
+    if n != 2:
+        sys.exit(f"run_gls.py: expected 2 assertion-control calls in the wrapper, found {n}")
     text, n = re.subn(r"^\s*fl_dfi_chk\s*#\(.*?\)\s*u_dfi_chk\s*\(.*?\n\s*\);\n", "",
                       text, flags=re.M | re.S)
     if n != 1:

@@ -10,10 +10,10 @@
 // The PHY model drives read data through tb_dfi_rddata and tb_dfi_rddata_valid.
 // Assertions are off from time 0 until the system reset has reached every synchronized reset
 // (core reset input low for ASSERT_ARM_CYCLES core cycles): before that the design and the
-// checkers' reference state are random (random initial state) and no rule applies. A later
-// system reset kills them at its falling edge (masters drop their valids at once, the
-// synchronized resets follow) and they come back the same way. tb_assert_on shows the state;
-// the tests fail if it is not on at the end of a reset.
+// checkers' reference state are random (random initial state) and no rule applies. From then
+// on they stay on, through every later reset: each checker judges its reset rules against the
+// reset its interface defines. tb_assert_on shows the state; the tests fail if it is not on at
+// the end of a reset.
 // The DFI checker sits here on the DFI pins, with the latencies the testbench programmed
 // (tb_exp_*), not the design's active timing set. tb_grant records the arbiter's grants for
 // the reference model (grant order is the ordering point of same-line accesses).
@@ -965,31 +965,16 @@ module fl_ddrc_tb #(
     // every domain (8 APB cycles, 40 port cycles).
     localparam integer ASSERT_ARM_CYCLES = 32;
     reg     assert_on;
-    reg     kill_tgl;
-    reg     kill_seen;
     integer rst_cycles;
     initial begin
         assert_on  = 1'b0;
-        kill_tgl   = 1'b0;
-        kill_seen  = 1'b0;
         rst_cycles = 0;
         $assertoff;
-    end
-    // The system reset falls in every domain at once; the masters drop their valids at once,
-    // the synchronized resets follow a few cycles later. Checking stops at the raw edge.
-    always @(negedge core_rst_n) begin
-        if (assert_on && (kill_tgl == kill_seen)) begin
-            $assertkill;
-            kill_tgl <= ~kill_tgl;
-        end
     end
     always @(posedge core_clk) begin
         rst_cycles <= core_rst_n ? 0 :
             ((rst_cycles < ASSERT_ARM_CYCLES) ? rst_cycles + 1 : rst_cycles);
-        if (kill_tgl != kill_seen) begin
-            kill_seen <= kill_tgl;
-            assert_on <= 1'b0;
-        end else if (!assert_on && !core_rst_n && (rst_cycles + 1 >= ASSERT_ARM_CYCLES)) begin
+        if (!assert_on && !core_rst_n && (rst_cycles + 1 >= ASSERT_ARM_CYCLES)) begin
             assert_on <= 1'b1;
             $asserton;
         end
