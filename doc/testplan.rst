@@ -491,6 +491,21 @@ test_qch_rmw             whole lines put in DRAM by a quiesce, then partial writ
                          that the drain ends before, during and after its fill RD and WR; the
                          same checks at each step. Throughout: no WR and no write data at the
                          device model while QACCEPTn is low; fl_power_drain_chk bound
+test_qch_maint           register reset values (CTRL.cg_en 0), CTRL.scrub_en, no AXI traffic;
+                         with CTRL.cg_en 1, then 0: SCRUB.interval 30 (about the drain time), 32,
+                         100, 600 (and 103 at camera-soc), the controller's QREQn falling before a
+                         scrub read is due, at its ACT and just after its RD: accepted within
+                         PWR0.q_timeout, never denied; from QACCEPTn low until QREQn rises (five
+                         intervals, at least 400 cycles) only deselect or NOP on every phase of
+                         the DFI command pins, CKE low, every rank in self-refresh (device model),
+                         QACCEPTn low; after the wake scrub reads again. A one-bit flip put into
+                         the line of the scrub read in flight at the request: nothing while
+                         stopped, the line rewritten with the corrected word by the scrubber after
+                         the wake (or in the drain), read back against the reference model. A
+                         FREQ_CTRL change requested while stopped: FREQ_STAT.busy, nothing on the
+                         DFI, no dfi_init_start until QREQn rises; then the change runs (one PHY
+                         handshake after the wake, FREQ_STAT.active, dfi_frequency, freq_done,
+                         each rank's last SRX followed by the list's MRS and a ZQCL)
 test_state_soak          the states above mixed (also ``test_state_soak_b``, the suite's second
                          seed): random traffic on every port (reads, full and partial writes, a
                          region shared by all ports, several IDs, urgent reads) with a schedule

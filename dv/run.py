@@ -165,6 +165,9 @@ TESTS = [
     # hits to the refresh limit, scrubbing and timing-set applies; two seeds.
     ("test_state_soak", 721, CONFIGS),
     ("test_state_soak_b", 722, CONFIGS),
+    # Background scrubbing across a controller quiesce: nothing to DRAM while stopped, with
+    # and without clock gating, with a corrected error and a frequency change request.
+    ("test_qch_maint", 741, CONFIGS),
 ]
 # Tests too long for the per-landing suite, run by make test-long (not by .ci/run): the power
 # manager's idle counters saturated (2^24 idle cycles in self-refresh, about 31 minutes at
@@ -180,6 +183,20 @@ BENCH = ["test_latency", "test_wbuf_perf", "test_bandwidth", "test_perf_seq",
 # FAIL) without failing the run only when it fails with that message; any other failure of it
 # fails the run. When it passes, the entry is stale (reported).
 KNOWN_FAIL = {
+    ("test_qch_maint", "doorbell-cam"):
+        ("CTRL.cg_en 0, CTRL.scrub_en 1: the scrubber's next read is started in a controller "
+         "quiesce (Q_STOPPED) and takes the rank out of self-refresh (SRX, REF, ACT, RD with "
+         "QACCEPTn and QREQn low); with CTRL.cg_en 1 the same cases pass",
+         r"FlTestFailure: CTRL\.cg_en 0, SCRUB\.interval \d+, QREQn \w+ a scrub read: "
+         r"controller channel stopped"),
+    ("test_qch_maint", "camera-soc"):
+        ("CTRL.scrub_en 1: scrub reads started in the quiesce's drain wake a rank already in "
+         "self-refresh while the other waits for its ZQCS, so the quiesce is denied at "
+         "PWR0.q_timeout with no AXI transaction outstanding, with CTRL.cg_en 1 too (SCRUB."
+         "interval 32, QREQn at a scrub ACT); with CTRL.cg_en 0 a scrub read is also started in "
+         "Q_STOPPED",
+         r"FlTestFailure: CTRL\.cg_en [01], SCRUB\.interval \d+, QREQn \w+ a scrub read: "
+         r"controller (channel stopped|quiesce denied)"),
     ("test_perf_urgent", "camera-soc"):
         ("1x refresh mode: a display read whose AR comes just after a REF of its rank waits the "
          "rest of tRFC (141 cycles) and its read path, about 170 to 179 cycles; whether the "

@@ -275,6 +275,16 @@ sign-off targets below are not met.
 
 Tests that fail (KNOWN_FAIL in `dv/run.py`):
 
+- `test_qch_maint` (both configurations): with the reset value CTRL.cg_en = 0 and
+  CTRL.scrub_en = 1 the scrubber goes on reading in a controller quiesce: about one scrub
+  interval after QACCEPTn falls a rank gets an SRX, then REF, ACT and the scrub RD, with QREQn
+  and QACCEPTn still low (doorbell-cam, SCRUB.interval 30: QACCEPTn low from cycle 27082, SRX
+  in cycle 27098). The power manager page has the channel done only with every rank in
+  self-refresh; STOPPED is quiescence (AMBA Low Power Interface Specification, Q-Channel).
+  At camera-soc the quiesce is also denied at PWR0.q_timeout with no AXI transaction
+  outstanding, with CTRL.cg_en = 1 too: rank 0 enters self-refresh while rank 1 waits for its
+  ZQCS, and the scrub reads of the drain wake rank 0 again and again (SCRUB.interval 32, QREQn
+  falling at a scrub ACT in cycle 4920, QDENY in cycle 9021).
 - `test_bandwidth` (camera-soc): four sequential streams 16 MiB apart in the same four banks
   stay below 85 % read utilization (figure in the table above). Localized from the device
   model's command log: a row visit serves about 3.5 lines of a stream (28 read-queue entries
