@@ -67,7 +67,7 @@ class FlQchMaintTest(FlBaseTest):
     # ------------------------------------------------------------------ stopped monitor
     def start_watch(self, what):
         self.watch = {"what": what, "bad": {}, "cycles": 0, "c0": None, "last": None,
-                      "cke": 0}
+                      "cke": 0, "freq": None}
         self.check_cycle()
 
     async def pin_monitor(self):
@@ -80,7 +80,8 @@ class FlQchMaintTest(FlBaseTest):
         """One core cycle of an open watch: every phase of the DFI command pins is a deselect
         or a NOP and has CKE low on every rank; the device model has every rank in
         self-refresh (from the second watched cycle: the model takes a cycle's phases after its
-        edge); QACCEPTn low and QDENY low."""
+        edge); QACCEPTn low and QDENY low; dfi_init_start low and dfi_frequency unchanged (no
+        PHY frequency handshake)."""
         d = self.dut
         phy = self.phy
         nr = self.cfg.NUM_RANKS
@@ -122,6 +123,13 @@ class FlQchMaintTest(FlBaseTest):
             st = [rk.state for rk in self.dev.ranks]
             if any(s != "self-refresh" for s in st):
                 flag("model", f"device model ranks {st} at cycle {c}")
+        if int(d.dfi_init_start.value):
+            flag("init_start", f"dfi_init_start high at cycle {c}")
+        if w["freq"] is None:
+            w["freq"] = int(d.dfi_frequency.value)
+        if int(d.dfi_frequency.value) != w["freq"]:
+            flag("freq", f"dfi_frequency {int(d.dfi_frequency.value)} (was {w['freq']}) at "
+                 f"cycle {c}")
         if int(d.qaccept_n.value) or int(d.qdeny.value):
             flag("qch", f"QACCEPTn {int(d.qaccept_n.value)}, QDENY {int(d.qdeny.value)} at "
                  f"cycle {c} while QREQn is low")
@@ -130,7 +138,8 @@ class FlQchMaintTest(FlBaseTest):
         w = self.watch
         self.watch = None
         if w["bad"]:
-            first = "; ".join(f"first {m} ({n} {'phases' if k in ('cke', 'command') else 'times'})"
+            unit = {"command": "command phases", "cke": "phases", "model": "cycles"}
+            first = "; ".join(f"first {m} ({n} {unit.get(k, 'times')})"
                               for k, (m, n) in w["bad"].items())
             raise FlTestFailure(f"{w['what']}: controller channel stopped (QACCEPTn low from "
                                 f"cycle {w['c0']}, QREQn low): {first}; device model commands "
@@ -172,11 +181,18 @@ class FlQchMaintTest(FlBaseTest):
                             f"(cycle {c_req}); commands since: {self.cmd_list(c_req)}")
 
     def cmd_list(self, c0):
-        return [(e["cmd"], e.get("rank"), e["t"] >> 2) for e in self.cmds_since(c0,
-                                                                                self.CMD_NAMES)][:12]
+        ev = self.cmds_since(c0, self.CMD_NAMES)
+        return [(e["cmd"], e.get("rank"), e["t"] >> 2) for e in ev][:12]
 
-    async def stopped_hold(self, cycles):
-        await ClockCycles(self.dut.core_clk, cycles)
+    async def stopped_hold(self, cycles, step=1):
+        """The stopped hold; a violation ends it (and fails) a few cycles after it is seen."""
+        seen = None
+        for k in range(0, cycles, step):
+            await ClockCycles(self.dut.core_clk, step)
+            if self.watch["bad"] and seen is None:
+                seen = k
+            if seen is not None and k - seen >= 4:
+                break
         return self.end_watch()
 
     async def wake(self, what):
@@ -313,17 +329,11 @@ class FlQchMaintTest(FlBaseTest):
         c_req, c_acc = await self.quiesce(what)
         n_phy = len(self.phy.freq_log)
         await apb.write(rm.FREQ_CTRL, rm.FREQ_CTRL_REQ | (rm.FREQ_CTRL_TARGET if target else 0))
-        idx0 = int(d.dfi_frequency.value)
         st = 0
         for _ in range(max(HOLD_MIN, HOLD_INTERVALS * interval) // 10):
             await ClockCycles(d.core_clk, 10)
-            if int(d.dfi_init_start.value):
-                self.watch["bad"].setdefault("init_start", [f"dfi_init_start high at cycle "
-                                                            f"{self.now_cycles()}", 0])[1] += 1
-            if int(d.dfi_frequency.value) != idx0:
-                self.watch["bad"].setdefault("freq", [f"dfi_frequency "
-                                                      f"{int(d.dfi_frequency.value)} (was {idx0}) "
-                                                      f"at cycle {self.now_cycles()}", 0])[1] += 1
+            if self.watch["bad"]:
+                break
         st = await apb.read(rm.FREQ_STAT)
         if len(self.phy.freq_log) != n_phy:
             self.watch["bad"]["phy"] = [f"PHY frequency handshake while stopped: "
