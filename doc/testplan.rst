@@ -532,6 +532,16 @@ test_state_soak          the states above mixed (also ``test_state_soak_b``, the
                          in a row-hit window, every apply, a port reset with transactions open)
 ======================== ==========================================================================
 
+Planted faults of ``test_qch_maint`` (copies, ``dv/run.py --replace``, doorbell-cam): the unit
+clock never gated (``fl_power`` unit_clk_en held high): fails with CTRL.cg_en 1 (SRX in
+Q_STOPPED, SCRUB.interval 30); a frequency change started in Q_STOPPED (``fl_power_freq``
+without its wait for the controller channel): the bound ``fl_sched_chk`` stops the run
+first (a command picked while its rank is blocked); with that stop ignored
+(``+verilator+error+limit``, a diagnostic run) the test fails in the change requested while
+stopped (dfi_init_start and the PHY handshake in Q_STOPPED, then an SRX); no write-back of a corrected scrub line
+(``fl_scrub``): fails in the corrected-error case (the line not rewritten after the wake). The
+scrubber reading on in Q_STOPPED with CTRL.cg_en 0 is the failure of the unmended design.
+
 Cases of the clock-gate enables of the register file and the power manager (register file unit
 page and power manager page, "Clock gating"): each case depends on a term of a gate enable that
 no other test needs. Both configurations, bound checkers on, cycle and progress watchdogs.
