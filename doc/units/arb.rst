@@ -66,9 +66,10 @@ per-ID order). While ``rdq_credit`` is low only the DECERR reads are offered to 
 ``fl_arb_pick``). The ROB offer and ``wb_credit`` gate the grant only; the pick does not wait
 for them. A write is granted only with ``wb_credit``.
 
-``rd_req_wait`` / ``wr_req_wait`` (from the bandwidth regulators, below): requesters with a
-piece that its regulator holds back; their valid is already low at ``fl_arb``, and they too
-keep their aging state.
+``rd_req_wait`` / ``wr_req_wait``: requesters with a piece that the read admission (reads) or
+the bandwidth regulator holds back (``fl_ddrc_req`` ORs the admission's held reads,
+``rd_req_valid & ~adm_rd_valid``, into the regulator's read wait flags); their valid is low
+at ``fl_arb``, and they too keep their aging state.
 
 Latency: a grant in cycle t is on ``a_rd_*`` / ``a_wr_*`` in t + 1, valid for one cycle; the
 payload registers are enable-only (loaded with the grant).
@@ -105,8 +106,8 @@ per cycle:
 
 ``adm_rd_valid[k] = rd_req_valid[k] && cap_ok[k] && (rd_req_urgent[k] || (rob_rsv_ok &&
 rdq_rsv_ok))`` and ``adm_rd_urgent = rd_req_urgent & adm_rd_valid``. A requester that is not
-admitted looks idle to ``fl_arb_pick`` (its age counter clears, it takes no round-robin turn),
-so a capped port never blocks the grant of another one. DECERR reads take a ROB line and are
+admitted is not offered to ``fl_arb_pick`` but waits there (``req_wait``: it keeps its aging
+state, it takes no round-robin turn), so a capped port never blocks the grant of another one. DECERR reads take a ROB line and are
 admitted under the same rules.
 
 Every count is exact in the cycle after the event that moves it, except that the read-queue
@@ -155,34 +156,60 @@ of:
    compare chain);
 4. every requester.
 
-Inside the class, weighted round robin: the requester granted last keeps the grant for up to
-cfg_arb_weight[k] consecutive grants (0 counts as 1) while it stays in the class; then the next
-requester above it (wrapping) is taken. The urgent class has a round-robin pointer and run
-count of its own; the aged, QoS and plain classes share the other one. So an urgent grant moves
-only the urgent pointer: with urgent requests about every other grant, the normal classes still
-go round in order (before, the urgent requester's position reset the shared pointer, and aged
-requesters above it could be served again and again ahead of one below it). Both picks are
-prefix-OR trees (``fl_arb_prio``) on the pointer masks of the candidate class (a 2:1 mux of two
-registered masks, selected by "an urgent request is present").
+Inside a class of urgent reads or of one AxQOS level (with ARB.qos_en low every requester is
+in one class), weighted round robin: the requester granted last in the class keeps the grant for
+up to cfg_arb_weight[k] consecutive grants of the class (0 counts as 1) while it stays in the
+class; then the next requester of the class above it (wrapping) is taken. Each of these classes
+(urgent, and each of the 16 AxQOS levels) has its own pointer, and a grant moves only the
+pointer of its class: a grant to a requester of another level, an urgent grant or an aged grant
+leaves it, so the requesters of one level and one weight are served alike whatever is granted
+between them. Both picks are prefix-OR trees (``fl_arb_prio``) on the masks of the chosen
+class's pointer.
 
-Aging: per requester an 8-bit counter counts the grants of the classes below urgent given to
-others while it requests (urgent grants are not counted); it is cleared when the requester is
-granted or drops its request, and kept while the requester waits for a reason outside the
-policy (``req_wait``: the read-queue credit for a read that is not DECERR, or its bandwidth
-regulator). When it reaches cfg_arb_age_limit the requester is aged and is served ahead of QoS
-classes and weights until it is granted (aged requesters among themselves in round-robin
-order). So no requester waits more than age_limit + NREQ - 2 grants of those classes to others,
-whatever the urgent grants between them (``fl_arb_pick_chk``, and the formal proof of
-``fl_arb_pick``); urgent reads themselves are ahead of aged requesters by design, for the
-display latency target, and are bounded by URGENT_BUDGET (below).
+Aged requesters are served in the order they became aged (requesters aged by the same grant:
+lowest index first), not by a pointer: a pointer of the aged class could stand just after a
+newly aged requester and put all others ahead of it.
+
+Aging, per requester and direction, an 8-bit count:
+
+- A grant to others is a taken grant (``grant_en`` high) of the aged, QoS or plain classes to
+  another requester in a cycle in which the requester is offered (``req`` high). Urgent grants
+  are not counted. Each grant to others adds one (saturating at 255).
+- The count is kept, with the aged flag, in a cycle in which the requester has a piece that
+  waits (``req_wait`` high, ``req`` low): held by the read admission (ROB cap, urgent ROB or
+  read-queue reserve), the read-queue credit (reads that are not DECERR) or its bandwidth
+  regulator. Grants to others in such a cycle are not counted: the requester cannot be
+  granted then, whatever the policy (a cap or a regulator may hold it for any time).
+- The count and the aged flag are cleared when the requester is granted (in any class) or has
+  neither a request nor a waiting piece.
+- At the grant to others that brings the count to cfg_arb_age_limit the requester becomes aged
+  (0 disables aging); it is then served ahead of the QoS classes and weights until granted.
+
+Bound: counted as above, no requester sees more than age_limit + NREQ - 2 grants to others
+before its grant, whatever the urgent grants and the waits between them: it is aged after
+age_limit of them, and the grant that ages it went to a requester that is not aged, so at
+most NREQ - 2 aged requesters are ahead of it; requesters aged later go after it. Proved by
+``dv/formal/fl_arb_pick`` (N 3 and 7) and checked by ``fl_arb_pick_chk`` in simulation. Under
+saturation with ARB.qos_en, a port of a lower AxQOS level therefore gets at least one grant in
+age_limit + NREQ - 1 of the grants it is offered for. Urgent reads are ahead of aged requesters
+by design, for the display latency target, and are bounded by URGENT_BUDGET (below).
 
 State
 -----
 
-Per direction (reset): for the urgent class and for the other classes each, the last granted
-requester (one-hot and index), the mask of requesters above it, the run counter and its "one
-more" flag; the age counters and aged flags. The grant valid
-bits are reset; the grant payload registers are not.
+Per direction (reset): per AxQOS level and for the urgent class the index of the last granted
+requester (NREQ - 1 after reset, so the first grant of a class goes to the lowest requester),
+its run count (PW_W bits) and a "one more" flag; per requester the age count and the aged
+flag; per pair of requesters one bit of the aging order (NREQ (NREQ - 1) / 2 bits). Indices
+rather than one-hot and above masks: 16 x (IDX_W + PW_W + 1) bits per direction instead of
+16 x (2 NREQ + IDX_W + PW_W + 1). Each requester takes the index and flag of its own AxQOS
+level (a 16:1 mux by its AxQOS, an input) and decodes them into its bits of the last-granted
+and above masks, in parallel with the search for the top level; only members of the top level
+reach the picks, so the masks are ready no later than registered ones would be. The run count
+of the top level is selected by the level's one-hot for the next state only. The write
+direction has no urgent
+class (its urgent state is constant). The grant valid bits are reset; the grant payload
+registers are not.
 
 Bandwidth regulators (fl_arb_bw)
 --------------------------------
@@ -315,7 +342,8 @@ Timing
 ------
 
 Pick: requests and registered policy state through the QoS class decode, the candidate mux and
-two 7-input priority trees; the payload goes through an AND-OR mux by the one-hot grant (the
+two 7-input priority trees (beside them the aging-order pick, an AND-OR per requester, and the
+chosen level's pointer select and decode), then a 2:1 mux (aged or round robin); the payload goes through an AND-OR mux by the one-hot grant (the
 write payload is LINE_W + LINE_BYTES + LADDR_W + 1 bits per requester) into the grant register.
 ``rd_req_ready`` / ``wr_req_ready`` reach the ports in the same cycle (they enable the port's
 next piece register and its FIFO pop): the arbiter's pick plus the port's load enable is the

@@ -3,19 +3,17 @@
 // Grant: one-hot or zero, only to a requester, present whenever a request is,
 // gnt_valid and gnt_idx consistent with gnt; an urgent request wins over every
 // other; a grant not taken (grant_en low) does not move while the requests and
-// the configuration stay. Aging: with a non-zero age limit L, a requester that
-// keeps requesting sees at most L + N - 2 taken grants of the classes below
-// urgent to others, however many urgent grants come between them (urgent grants
-// do not move that class's round-robin pointer; the count restarts when the
-// configuration changes).
-// Policy state (also proved, as lemmas of the same formal proof): the last granted
-// vector of each pointer (urgent class and the others) is one-hot or zero and
-// matches its index and above-last mask; the last granted requester is not aged;
-// nothing is aged one cycle after aging is disabled; a requester not aged has
-// fewer than L refusals once it has been idle or granted since the last change of
-// L; the aging count of a requester is within its refusal count, and once it is
-// aged its count plus its round-robin distance from the last granted requester is
-// at most L + N - 1.
+// the configuration stay. Aging: with a non-zero age limit L, a requester sees at
+// most L + N - 2 taken grants of the classes below urgent to others in the cycles
+// it requests, counted since it last had neither a request nor a wait (req_wait) or
+// was granted: a cycle with req_wait and no request keeps the count; urgent grants
+// are not counted; the count restarts when the configuration changes.
+// Policy state (also proved, as lemmas of the same formal proof): every pointer
+// index is below N; nothing is aged one cycle after aging is disabled; a requester
+// not aged has a count below L once it has been idle or granted since the last
+// change of L; the aging count of a requester is within its refusal count; the
+// aging order is transitive on the aged requesters; once a requester is aged, its
+// refusal count plus the aged requesters that aged before it is at most L + N - 2.
 module fl_arb_pick_chk #(
     parameter integer N    = 7,
     parameter integer PW_W = 4
@@ -34,12 +32,9 @@ module fl_arb_pick_chk #(
     input wire                                    gnt_valid,
     input wire [((N > 1) ? $clog2(N) : 1) - 1:0] gnt_idx,
     // policy state of the bound instance
-    input wire [                           N-1:0] last_reg,
-    input wire [((N > 1) ? $clog2(N) : 1) - 1:0] last_idx_reg,
-    input wire [                           N-1:0] above_last_reg,
-    input wire [                           N-1:0] u_last_reg,
-    input wire [((N > 1) ? $clog2(N) : 1) - 1:0] u_last_idx_reg,
-    input wire [                           N-1:0] u_above_last_reg,
+    input wire [ 16*((N > 1) ? $clog2(N) : 1)-1:0] q_idx_reg,
+    input wire [((N > 1) ? $clog2(N) : 1) - 1:0] u_idx_reg,
+    input wire [                           N*N-1:0] aged_before,
     input wire [                           N-1:0] aged_reg,
     input wire [                         N*8-1:0] age_cnt_reg
 );
@@ -49,9 +44,6 @@ module fl_arb_pick_chk #(
     int         wait_max;
     int         wait_grants   [N];
     logic [N-1:0] settled;
-    logic [N-1:0] ref_above;
-    logic [N-1:0] ref_u_above;
-
     assign grant      = gnt_valid && grant_en;
     assign urgent_any = (req & req_urgent) != '0;
     assign wait_max   = int'(cfg_age_limit) + N - 2;
@@ -75,13 +67,13 @@ module fl_arb_pick_chk #(
         cfg_qos_en_d    <= cfg_qos_en;
         cfg_age_limit_d <= cfg_age_limit;
         for (int k = 0; k < N; k++) begin
-            if (rst || !req[k] || (grant && gnt[k]) || cfg_age_limit == 8'd0 || !cfg_steady)
-            begin
+            if (rst || (!req[k] && !req_wait[k]) || (grant && gnt[k]) || cfg_age_limit == 8'd0 ||
+                !cfg_steady) begin
                 wait_grants[k] <= 0;
-            end else if (grant && !urgent_any) begin
+            end else if (req[k] && grant && !urgent_any) begin
                 wait_grants[k] <= wait_grants[k] + 1;
             end
-            if (rst || !req[k] || (grant && gnt[k])) begin
+            if (rst || (!req[k] && !req_wait[k]) || (grant && gnt[k])) begin
                 settled[k] <= age_steady;
             end else if (!age_steady) begin
                 settled[k] <= 1'b0;
@@ -89,15 +81,27 @@ module fl_arb_pick_chk #(
         end
     end
 
+    localparam integer IDX_W = (N > 1) ? $clog2(N) : 1;
+    logic idx_ok;
+    logic order_trans;
+
     always_comb begin
-        ref_above   = '1;
-        ref_u_above = '1;
-        for (int k = 0; k < N; k++) begin
-            if (last_reg != '0 && k <= int'(last_idx_reg)) begin
-                ref_above[k] = 1'b0;
+        idx_ok = int'(u_idx_reg) < N;
+        for (int c = 0; c < 16; c++) begin
+            if (int'(q_idx_reg[c*IDX_W+:IDX_W]) >= N) begin
+                idx_ok = 1'b0;
             end
-            if (u_last_reg != '0 && k <= int'(u_last_idx_reg)) begin
-                ref_u_above[k] = 1'b0;
+        end
+        order_trans = 1'b1;
+        for (int i = 0; i < N; i++) begin
+            for (int j = 0; j < N; j++) begin
+                for (int k = 0; k < N; k++) begin
+                    if (i != j && j != k && i != k && aged_reg[i] && aged_reg[j] && aged_reg[k]
+                        && aged_before[j*N+i] && aged_before[k*N+j] && !aged_before[k*N+i])
+                    begin
+                        order_trans = 1'b0;
+                    end
+                end
             end
         end
     end
@@ -138,32 +142,12 @@ module fl_arb_pick_chk #(
     ))
     else $error("fl_arb_pick_chk: grant moved without being taken");
 
-    l_last_onehot :
-    assert property (@(posedge clk) disable iff (rst) $onehot0(last_reg))
-    else $error("fl_arb_pick_chk: last granted vector not one-hot");
-    l_last_idx :
-    assert property (@(posedge clk) disable iff (rst) (last_reg == '0) ?
-        (last_idx_reg == '0) : (last_reg == (N'(1) << last_idx_reg)))
-    else $error("fl_arb_pick_chk: last granted index does not match its vector");
-    l_above_last :
-    assert property (@(posedge clk) disable iff (rst) above_last_reg == ref_above)
-    else $error("fl_arb_pick_chk: above-last mask does not match the last grant");
-    l_u_last_onehot :
-    assert property (@(posedge clk) disable iff (rst) $onehot0(u_last_reg))
-    else $error("fl_arb_pick_chk: last urgent grant vector not one-hot");
-    l_u_last_idx :
-    assert property (@(posedge clk) disable iff (rst) (u_last_reg == '0) ?
-        (u_last_idx_reg == '0) : (u_last_reg == (N'(1) << u_last_idx_reg)))
-    else $error("fl_arb_pick_chk: last urgent grant index does not match its vector");
-    l_u_above_last :
-    assert property (@(posedge clk) disable iff (rst) u_above_last_reg == ref_u_above)
-    else $error("fl_arb_pick_chk: urgent above-last mask does not match the last urgent grant");
-    l_last_not_aged :
-    assert property (@(posedge clk) disable iff (rst) (last_reg & aged_reg) == '0)
-    else $error("fl_arb_pick_chk: last granted requester is aged");
-    l_aged_has_last :
-    assert property (@(posedge clk) disable iff (rst) (aged_reg == '0) || (last_reg != '0))
-    else $error("fl_arb_pick_chk: aged requester before any grant");
+    l_idx_range :
+    assert property (@(posedge clk) disable iff (rst) idx_ok)
+    else $error("fl_arb_pick_chk: round-robin index out of range");
+    l_order_trans :
+    assert property (@(posedge clk) disable iff (rst) order_trans)
+    else $error("fl_arb_pick_chk: aging order not transitive on the aged requesters");
     l_aged_en :
     assert property (@(posedge clk) disable iff (rst) $past(
         cfg_age_limit
@@ -174,9 +158,15 @@ module fl_arb_pick_chk #(
     generate
         for (gk = 0; gk < N; gk++) begin : g_req
             wire [7:0] cnt = age_cnt_reg[gk*8+:8];
-            int        rr_dist;
-            assign rr_dist = (gk > int'(last_idx_reg)) ? gk - int'(last_idx_reg) :
-                gk + N - int'(last_idx_reg);
+            int        ahead;
+            always_comb begin
+                ahead = 0;
+                for (int j = 0; j < N; j++) begin
+                    if (j != gk && aged_reg[j] && aged_before[gk*N+j]) begin
+                        ahead = ahead + 1;
+                    end
+                end
+            end
 
             a_no_starve :
             assert property (@(posedge clk) disable iff (cfg_off) wait_grants[gk] <= wait_max)
@@ -198,8 +188,8 @@ module fl_arb_pick_chk #(
             else $error("fl_arb_pick_chk: requester %0d aging count below its refusals", gk);
             l_wait_aged :
             assert property (@(posedge clk) disable iff (cfg_off)
-                aged_reg[gk] |-> wait_grants[gk] + rr_dist <= wait_max + 1)
-            else $error("fl_arb_pick_chk: aged requester %0d too far from the pointer", gk);
+                aged_reg[gk] |-> wait_grants[gk] + ahead <= wait_max)
+            else $error("fl_arb_pick_chk: aged requester %0d behind too many aged ones", gk);
         end
     endgenerate
 

@@ -5,13 +5,14 @@
 // (valid does not depend on ready); ready is the combinational grant. A read is granted only
 // with rob_alloc_valid (rob_alloc then takes ROB entry rob_alloc_idx in the same cycle) and,
 // unless it is DECERR (it never enters the read queue), rdq_credit; a write only with
-// wb_credit. rd_req_wait / wr_req_wait: requesters held back by a bandwidth regulator (their
-// valid is low here); like reads held by the read-queue credit, they keep their aging state.
+// wb_credit. rd_req_wait / wr_req_wait: requesters held back by the read admission or a
+// bandwidth regulator (their valid is low here); like reads held by the read-queue credit,
+// they keep their aging state.
 // Latency: one cycle. A grant in cycle t is on a_rd_*/a_wr_* in cycle t+1, valid for one cycle;
 // the grant register order is the ordering point of the request path (a read and a write
 // granted in the same cycle: the read is older).
 // Policy per direction: urgent reads, then aged requesters, then the highest QoS class when
-// cfg_arb_qos_en, then weighted round robin (cfg_arb_weight, PW_W bits per requester).
+// cfg_arb_qos_en, with weighted round robin (cfg_arb_weight) and a pointer per class.
 // Timing: the pick uses registered policy state, the requests and the read-queue credit (a
 // register compare, it masks the non-DECERR reads); the ROB offer and the write-buffer credit
 // only gate the grant. The payload is an AND-OR mux by the one-hot pick into enable-only

@@ -239,11 +239,14 @@ module fl_ddrc_req #(
     // Urgent budget (fl_arb_bw) on the ports' urgent flags; read admission: ROB line caps per
     // requester and the urgent reserves, a read that is not admitted does not reach the
     // arbiter's pick; bandwidth regulators (fl_arb_bw) on the admitted reads and the writes.
+    // A read held by the admission or by its regulator waits at the pick (arb_rd_wait): it
+    // keeps its aging state.
     wire [NREQ-1:0]               rd_urgent_bud;
     wire [NREQ-1:0]               adm_rd_valid;
     wire [NREQ-1:0]               adm_rd_urgent;
     wire [NREQ-1:0]               reg_rd_valid;
     wire [NREQ-1:0]               reg_rd_wait;
+    wire [NREQ-1:0]               arb_rd_wait = reg_rd_wait | (rd_req_valid & ~adm_rd_valid);
     wire [NREQ-1:0]               reg_wr_valid;
     wire [NREQ-1:0]               reg_wr_wait;
 
@@ -323,7 +326,7 @@ module fl_ddrc_req #(
         .rd_req_urgent  (adm_rd_urgent),
         .rd_req_meta    (rd_req_meta),
         .rd_req_decerr  (rd_req_decerr),
-        .rd_req_wait    (reg_rd_wait),
+        .rd_req_wait    (arb_rd_wait),
         .wr_req_valid   (reg_wr_valid),
         .wr_req_ready   (wr_req_ready),
         .wr_req_laddr   (wr_req_laddr),

@@ -9,7 +9,7 @@ prove_n7 prove
 cover_n3 cover
 
 # Engines: PDR and k-induction race, the first answer wins. With the harness lemmas the
-# assertions are inductive at k = 2 (seen in the induction logs), so depth 4 (base case and
+# assertions are inductive within 4 steps (seen in the induction logs), so depth 4 (base case and
 # induction over 4 steps) completes the proof; a failing induction leaves the task
 # undecided and fails it.
 [options]

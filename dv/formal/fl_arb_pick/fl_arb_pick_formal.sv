@@ -1,28 +1,25 @@
 // fl_arb_pick_formal: formal harness for fl_arb_pick (read with read_slang).
 //
 // Environment: reset in the first cycle; the configuration (weights, QoS enable,
-// age limit) is held constant; requests, urgent flags, QoS values and grant_en
-// are free. watch is an arbitrary requester index, held constant (read_slang does
-// not honour the anyconst attribute, so it is a free input with a stability
-// assumption).
+// age limit) is held constant; requests, urgent flags, QoS values, req_wait and
+// grant_en are free. watch is an arbitrary requester index, held constant
+// (read_slang does not honour the anyconst attribute, so it is a free input with a
+// stability assumption).
 // Properties: gnt is one-hot or zero, only to a requester, present whenever a
 // request is, gnt_valid and gnt_idx consistent with gnt; an urgent request wins
 // over every other; a grant not taken (grant_en low) does not move: with the same
-// requests in the next cycle the same requester is offered. Aging: with a
-// non-zero age limit L, while requester watch keeps requesting, it sees at most
-// L + N - 2 taken grants of the classes below urgent to others, whatever urgent
-// grants come between them (urgent grants move only the urgent class's pointer):
-// the L-th ages it, and the requester then granted is the last one; the aged
-// round robin reaches watch after at most the N - 2 requesters between them.
-// req_wait (requesters held outside the policy, which keep their aging state) is
-// free.
+// requests in the next cycle the same requester is offered. Aging: with a non-zero
+// age limit L, requester watch sees at most L + N - 2 taken grants of the classes
+// below urgent to others in the cycles it requests, counted from the cycle it last
+// had neither a request nor a wait (req_wait) or was granted: a cycle with req_wait
+// and no request keeps the count, whatever is granted then; urgent grants are not
+// counted.
 // Lemmas on the policy state (proved with the properties, they make the induction
-// short): the last-granted vector of each pointer (urgent class and the others) is
-// one-hot or zero and matches its index and above-last mask; the last granted
-// requester is not aged; a requester not aged has refusals below L, and the watch
-// count does not exceed them; once watch is aged, its count plus its round-robin
-// distance from the last granted requester is at most L + N - 2. The same
-// properties and lemmas are concurrent SVA in dv/assertions/fl_arb_pick_chk.sv.
+// short): every pointer index is below N; nothing is aged with aging off; a
+// requester not aged has a count below L, and the watch count does not exceed it;
+// the aging order is transitive on the aged requesters; once watch is aged, its
+// count plus the aged requesters that aged before it is at most L + N - 2. The
+// same properties and lemmas are concurrent SVA in dv/assertions/fl_arb_pick_chk.sv.
 module fl_arb_pick_formal #(
     parameter integer N    = 3,
     parameter integer PW_W = 2
@@ -47,9 +44,7 @@ module fl_arb_pick_formal #(
     localparam [WAIT_W-1:0] WAIT_ONE = {{(WAIT_W - 1) {1'b0}}, 1'b1};
     localparam [WAIT_W-1:0] WAIT_SAT = {WAIT_W{1'b1}};
     localparam [WAIT_W-1:0] N_M2 = N_I - 2;
-    localparam [WAIT_W-1:0] N_W = N_I;
     localparam integer AGE_W = 8;
-    localparam [N-1:0] ONE_HOT_0 = {{(N - 1) {1'b0}}, 1'b1};
 
     wire [    N-1:0] gnt;
     wire             gnt_valid;
@@ -95,40 +90,53 @@ module fl_arb_pick_formal #(
     assign wait_max   = {{(WAIT_W - 8) {1'b0}}, cfg_age_limit} + N_M2;
 
     // Policy state of the design (lemmas).
-    wire [N-1:0]       last = u_dut.last_reg;
-    wire [IDX_W-1:0]   last_idx = u_dut.last_idx_reg;
-    wire [N-1:0]       above_last = u_dut.above_last_reg;
-    wire [N-1:0]       u_last = u_dut.u_last_reg;
-    wire [IDX_W-1:0]   u_last_idx = u_dut.u_last_idx_reg;
-    wire [N-1:0]       u_above_last = u_dut.u_above_last_reg;
+    localparam integer NCLASS = 16;
+    localparam [WAIT_W-1:0] N_ONE = {{(WAIT_W - 1) {1'b0}}, 1'b1};
+    wire [NCLASS*IDX_W-1:0] q_idx = u_dut.q_idx_reg;
+    wire [IDX_W-1:0]   u_idx = u_dut.u_idx_reg;
     wire [N-1:0]       aged = u_dut.aged_reg;
     wire [N*AGE_W-1:0] age_cnt = u_dut.age_cnt_reg;
-    reg  [N-1:0]       ref_above;
-    reg  [N-1:0]       ref_u_above;
+    wire [N*N-1:0]     aged_bef = u_dut.aged_before;  // [k*N + j]: j aged before k
+    reg                idx_ok;
     reg                age_below;
+    reg                order_trans;
     reg  [AGE_W-1:0]   watch_cnt;
-    wire [WAIT_W-1:0]  watch_w = {{(WAIT_W - IDX_W) {1'b0}}, watch};
-    wire [WAIT_W-1:0]  last_w = {{(WAIT_W - IDX_W) {1'b0}}, last_idx};
-    wire [WAIT_W-1:0]  watch_dist = (watch_w > last_w) ? watch_w - last_w : watch_w + N_W - last_w;
+    reg  [WAIT_W-1:0]  watch_ahead;
 
     always @* begin : p_lemma_ref
+        integer c;
+        integer i;
+        integer j;
         integer k;
-        ref_above = {N{1'b1}};
-        ref_u_above = {N{1'b1}};
+        idx_ok = {1'b0, u_idx} < N_VAL;
+        for (c = 0; c < NCLASS; c = c + 1) begin
+            if ({1'b0, q_idx[c*IDX_W+:IDX_W]} >= N_VAL) begin
+                idx_ok = 1'b0;
+            end
+        end
         age_below = 1'b1;
         watch_cnt = {AGE_W{1'b0}};
+        watch_ahead = {WAIT_W{1'b0}};
         for (k = 0; k < N; k = k + 1) begin
-            if (last != {N{1'b0}} && k <= last_idx) begin
-                ref_above[k] = 1'b0;
-            end
-            if (u_last != {N{1'b0}} && k <= u_last_idx) begin
-                ref_u_above[k] = 1'b0;
-            end
             if (!aged[k] && (age_cnt[k*AGE_W+:AGE_W] >= cfg_age_limit)) begin
                 age_below = 1'b0;
             end
             if (k == watch) begin
                 watch_cnt = age_cnt[k*AGE_W+:AGE_W];
+            end
+            if (k != watch && aged[k] && aged_bef[watch*N+k]) begin
+                watch_ahead = watch_ahead + N_ONE;
+            end
+        end
+        order_trans = 1'b1;
+        for (i = 0; i < N; i = i + 1) begin
+            for (j = 0; j < N; j = j + 1) begin
+                for (k = 0; k < N; k = k + 1) begin
+                    if (i != j && j != k && i != k && aged[i] && aged[j] && aged[k] &&
+                        aged_bef[j*N+i] && aged_bef[k*N+j] && !aged_bef[k*N+i]) begin
+                        order_trans = 1'b0;
+                    end
+                end
             end
         end
     end
@@ -147,11 +155,12 @@ module fl_arb_pick_formal #(
         gnt_d           <= gnt;
     end
 
-    // Taken grants to others while watch keeps requesting without being served.
+    // Taken grants to others in the cycles watch requests, kept while it only waits.
     always @(posedge clk) begin
-        if (rst || !req[watch] || (grant && gnt[watch]) || (cfg_age_limit == 8'd0)) begin
+        if (rst || (!req[watch] && !req_wait[watch]) || (grant && gnt[watch]) ||
+            (cfg_age_limit == 8'd0)) begin
             wait_grants <= {WAIT_W{1'b0}};
-        end else if (grant && !urgent_any && (wait_grants != WAIT_SAT)) begin
+        end else if (req[watch] && grant && !urgent_any && (wait_grants != WAIT_SAT)) begin
             wait_grants <= wait_grants + WAIT_ONE;
         end
     end
@@ -180,22 +189,12 @@ module fl_arb_pick_formal #(
             a_gnt_idx : assert (!gnt_valid || gnt[gnt_idx]);
             a_urgent_first : assert (!urgent_any || ((gnt & req_urgent) != {N{1'b0}}));
             a_no_starve : assert (wait_grants <= wait_max);
-            l_last_onehot : assert ((last & (last - 1'b1)) == {N{1'b0}});
-            l_last_idx :
-            assert ((last == {N{1'b0}}) ? (last_idx == {IDX_W{1'b0}}) :
-                                 (last == (ONE_HOT_0 << last_idx)));
-            l_above_last : assert (above_last == ref_above);
-            l_u_last_onehot : assert ((u_last & (u_last - 1'b1)) == {N{1'b0}});
-            l_u_last_idx :
-            assert ((u_last == {N{1'b0}}) ? (u_last_idx == {IDX_W{1'b0}}) :
-                                   (u_last == (ONE_HOT_0 << u_last_idx)));
-            l_u_above_last : assert (u_above_last == ref_u_above);
-            l_last_not_aged : assert ((last & aged) == {N{1'b0}});
-            l_aged_has_last : assert ((aged == {N{1'b0}}) || (last != {N{1'b0}}));
+            l_idx_range : assert (idx_ok);
             l_aged_en : assert ((cfg_age_limit != 8'd0) || (aged == {N{1'b0}}));
             l_age_below : assert ((cfg_age_limit == 8'd0) || age_below);
             l_wait_cnt : assert (aged[watch] || (wait_grants <= {2'b00, watch_cnt}));
-            l_wait_aged : assert (!aged[watch] || (wait_grants + watch_dist <= wait_max + 1'b1));
+            l_order_trans : assert (order_trans);
+            l_wait_aged : assert (!aged[watch] || (wait_grants + watch_ahead <= wait_max));
         end
         if (past_valid && !rst && !rst_d && held_d && (req == req_d) &&
             (req_urgent == req_urgent_d) && (req_qos == req_qos_d)) begin
