@@ -337,8 +337,9 @@ Formal (SymbiYosys, ``abc pdr``, unbounded proofs; run from the repository root)
   (multiclock), DEPTH 4 and 8, two and three synchronizer stages, a single reset for both
   sides as the reset rule requires. The unit-level proofs of the port arbiter's pick and
   credit gating (``dv/formal/fl_arb_pick``, ``dv/formal/fl_arb``) and of the ROB free list
-  (``dv/formal/fl_rob_alloc``) use the same flow. The arbiter's aging bound is proved for
-  cycles without urgent requests (L + N - 2 grants to others, tight by a cover).
+  (``dv/formal/fl_rob_alloc``) use the same flow. The arbiter's aging bound is proved with
+  urgent grants and waits between (L + N - 2 grants to others in the cycles the requester is
+  offered, the count kept while it waits; tight by a cover).
 
 ``make formal`` runs every task of every ``.sby`` under ``dv/formal`` from the repository root,
 ``FORMAL_JOBS`` at a time (default one per core; each task in its own work folder and status
