@@ -1343,6 +1343,9 @@ doorbell-cam, 27,000 to 39,000 cycles and 240 to 590 s at camera-soc.
   wait of a port that no event held for a completion 450 cycles in each (soak_* figures).
 - Further seeds: doorbell-cam 3 and 4 pass, 5 and 6 fail; camera-soc 4, 5 and 6 pass, 3
   fails. The three failures are the scrubber finding below.
+- With the scrubber's quiesce hold (power manager page, "Q-channel"): doorbell-cam seeds 5, 6,
+  721 and 722 pass (``dv/run.py -c doorbell-cam -t test_state_soak --seed <seed>``); camera-soc
+  seed 3 not re-run. The two findings below are of the RTL before the hold.
 - Finding (scrubber in a controller quiesce): with CTRL.cg_en = 0 and CTRL.scrub_en = 1 the
   controller's quiesce does not keep the DRAM in self-refresh. The unit clock is not gated
   then, and the scrubber (``fl_scrub``, no stop input) goes on reading: its next read is

@@ -186,20 +186,6 @@ BENCH = ["test_latency", "test_wbuf_perf", "test_bandwidth", "test_perf_seq",
 # FAIL) without failing the run only when it fails with that message; any other failure of it
 # fails the run. When it passes, the entry is stale (reported).
 KNOWN_FAIL = {
-    ("test_qch_maint", "doorbell-cam"):
-        ("CTRL.cg_en 0, CTRL.scrub_en 1: the scrubber's next read is started in a controller "
-         "quiesce (Q_STOPPED) and takes the rank out of self-refresh (SRX, REF, ACT, RD with "
-         "QACCEPTn and QREQn low); with CTRL.cg_en 1 the same cases pass",
-         r"FlTestFailure: CTRL\.cg_en 0, SCRUB\.interval \d+, QREQn \w+ a scrub read: "
-         r"controller channel stopped"),
-    ("test_qch_maint", "camera-soc"):
-        ("CTRL.scrub_en 1: scrub reads started in the quiesce's drain wake a rank already in "
-         "self-refresh while the other waits for its ZQCS, so the quiesce is denied at "
-         "PWR0.q_timeout with no AXI transaction outstanding, with CTRL.cg_en 1 too (SCRUB."
-         "interval 32, QREQn at a scrub ACT); with CTRL.cg_en 0 a scrub read is also started in "
-         "Q_STOPPED",
-         r"FlTestFailure: CTRL\.cg_en [01], SCRUB\.interval \d+, QREQn \w+ a scrub read: "
-         r"controller (channel stopped|quiesce denied)"),
     ("test_perf_urgent", "camera-soc"):
         ("1x refresh mode: a display read whose AR comes just after a REF of its rank waits the "
          "rest of tRFC (141 cycles) and its read path, about 170 to 179 cycles; whether the "
@@ -212,19 +198,6 @@ KNOWN_FAIL = {
          "8-entry write queue's drains) with 36 to 43 nCK per turnaround, 29 % of column "
          "commands needing an ACT",
          r"FlTestFailure: DMA copy: data-bus utilization below the floor 0\.25"),
-    ("test_state_soak", "doorbell-cam"):
-        ("seed 721: after port 0's reset inside a controller quiesce (cycle 21803), R data of "
-         "read #286 (FIXED, 0x8060) reaches the scoreboard for a piece the grant monitor never "
-         "saw granted; passed with the grant monitor's earlier issue-order drain on this RTL; "
-         "testbench or design not decided",
-         r"R data of a piece whose grant was not seen"),
-    ("test_state_soak_b", "doorbell-cam"):
-        ("seed 722: a timing set with a longer tRFC (600 against 560 nCK) applied at a "
-         "self-refresh entered right after a REF; the SRX comes 576 nCK after that REF, below "
-         "the new tRFC (device model: REF -> any); the unit pages state the SRX wait for the "
-         "new set's tRFC for a frequency change only",
-         r"Ddr4Violation: rank \d: SRX at nCK \d+ \(cycle \d+ p\d\) violates REF -> any "
-         r"same rank tRFC"),
     ("test_bandwidth", "camera-soc"):
         ("four streams in the same four banks: the read queue holds about 3.5 lines of a stream "
          "per bank when its row opens, and tRC per row visit bounds read utilization near 0.65",

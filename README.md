@@ -276,16 +276,6 @@ sign-off targets below are not met.
 
 Tests that fail (KNOWN_FAIL in `dv/run.py`):
 
-- `test_qch_maint` (both configurations): with the reset value CTRL.cg_en = 0 and
-  CTRL.scrub_en = 1 the scrubber goes on reading in a controller quiesce: about one scrub
-  interval after QACCEPTn falls a rank gets an SRX, then REF, ACT and the scrub RD, with QREQn
-  and QACCEPTn still low (doorbell-cam, SCRUB.interval 30: QACCEPTn low from cycle 27082, SRX
-  in cycle 27098). The power manager page has the channel done only with every rank in
-  self-refresh; STOPPED is quiescence (AMBA Low Power Interface Specification, Q-Channel).
-  At camera-soc the quiesce is also denied at PWR0.q_timeout with no AXI transaction
-  outstanding, with CTRL.cg_en = 1 too: rank 0 enters self-refresh while rank 1 waits for its
-  ZQCS, and the scrub reads of the drain wake rank 0 again and again (SCRUB.interval 32, QREQn
-  falling at a scrub ACT in cycle 4920, QDENY in cycle 9021).
 - `test_bandwidth` (camera-soc): four sequential streams 16 MiB apart in the same four banks
   stay below 85 % read utilization over the test's window, the 8,000 cycles after a 1,500-cycle
   warm-up (figure in the table above; no longer window is measured). Localized from the device
@@ -304,19 +294,6 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
   forced REF could also split an urgent burst whose lines were queued (204.0); a refresh hold
   now waits for them. In the 2x and 4x fine-granularity modes the target holds
   (`test_perf_urgent_fgr`). Two attempts; the 1x miss is listed.
-- `test_state_soak` (doorbell-cam, seed 721): after port 0's reset inside a controller
-  quiesce (cycle 21803) the R data of a FIXED read (0x8060) reaches the scoreboard for a piece
-  the grant monitor never saw granted. The same seed passed with the grant monitor's earlier
-  issue-order drain of a port reset on this RTL, and with its per-ID drain on the RTL of the
-  changes that did not land; it fails with the per-ID drain on this RTL. Whether the monitor
-  or the design is at fault is not decided.
-- `test_state_soak_b` (doorbell-cam, seed 722 of the state soak): a timing set with a longer
-  tRFC (600 against 560 nCK) applied at a self-refresh entered 560 nCK after a REF, and the
-  SRX 16 nCK later, 576 nCK after the REF: the device model judges that REF by the new set's
-  tRFC. JESD79-4 ("Refresh Command", "Self-Refresh Operation") makes the refresh complete
-  before the SRE, so the model rule is likely too strict there (a model that judges a REF by
-  the set in force when it was issued, and a directed test of the case, were written and not
-  landed); whether the controller must also wait is not decided.
 - `test_perf_dma` (doorbell-cam): a DMA copy between two regions in the same banks reaches
   data-bus utilization 0.22 to 0.24 against the test's floor of 0.25 (3.5 to 3.8 bytes per
   core cycle; camera-soc passes at 11.0 to 11.4): the read/write direction switches every 6 to
@@ -328,13 +305,13 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
 
 Built but not landed, not built, or limits found:
 
-- Scrubber during a controller quiesce (found by `test_state_soak`, doorbell-cam seeds 5 and
-  6, camera-soc seed 3; not fixed in this tree): with CTRL.cg_en = 0 the unit clock keeps
-  running in Q_STOPPED, the scrubber (no stop input) starts its next read, and the power
-  manager takes a rank out of self-refresh while QACCEPTn is low. Software that quiesces the
-  controller with CTRL.cg_en = 0 should clear CTRL.scrub_en first. A hold from the power
-  manager (no new scrub read from the quiesce request to the wake, and during a frequency
-  change) was built and not landed, with the changes below.
+- State soak seeds 721 and 722 (doorbell-cam) pass since the scrubber's quiesce hold; their
+  earlier failures (R data of a piece the grant monitor did not see granted after a port
+  reset inside a controller quiesce; an SRX 576 nCK after a REF under a newly applied set
+  with a tRFC of 600 nCK) were not localized, and neither case has a directed test. The
+  device model judged that REF by the newly applied set's tRFC, which JESD79-4 ("Refresh
+  Command", "Self-Refresh Operation") may not require; whether the controller must wait
+  the new tRFC there is not decided.
 - Built and not landed: clock gates of the interrupt block and the Q-channel state machines,
   the DFI datapath reading write data from the write buffer just in time for the write latency
   (line indexes instead of a 6-line FIFO of encoded lines: `fl_dfi_wr` 2,822 to 714 flop bits
