@@ -420,6 +420,16 @@ test_perf_dma          DMA copy A to B (A written first): reads of one burst siz
                        data-bus utilization, direction switches, column commands per switch,
                        share needing an ACT, run lengths, turnaround gaps; floor 0.25 data-bus
                        utilization
+test_arb_qos_fair      camera-soc, arbiter registers at reset (ARB age_limit 32, weights 1, ROB
+                       caps, urgent reserves), refresh on: every port keeps 16 sequential INCR
+                       bursts of 256 bytes open in a bank of its own, one port at AxQOS 15, the
+                       others at 0; writes (port 3 high), reads (port 3 high), reads (port 5
+                       high), 6,000-cycle windows; required for each AxQOS-0 port: a share of
+                       the window's grants of at least 1 / (age_limit + NREQ - 1) = 1/38 (port
+                       arbiter page, "Policy", aging bound), the AxQOS-0 ports within 1.25 of
+                       each other, every burst within 64 x 38 / 0.5 + 300 = 5,164 cycles of its
+                       handoff; then reads with aging off to run ``fl_arb_pick_chk``
+                       ``r_class_rr``; data by the model; figures arbfair_*
 ====================== ============================================================================
 
 States an SoC keeps the controller in: subsystem resets (one port, the core without the ports,
@@ -1054,6 +1064,14 @@ The unit testbench's bind file (``dv/units/wbuf/fl_wbuf_tb_bind.sv``) now binds 
 checkers (checked from the first reset on, as ``fl_wbuf_land_chk`` is): ``make test``'s unit
 testbench run passes with them, 10 of 10 in both configurations (``dv/units/wbuf/run_wbuf.py
 -j 2``).
+
+Per-class round robin of ``fl_arb_pick`` (``dv/formal/fl_arb_pick``, tasks ``rr_n3``,
+``rr_n7``, ``rr_cover_n3``; harness ``fl_arb_pick_rr_formal.sv``, the pick seen through its
+ports): with qos_en, aging off and weights of 1, the grant is the first requester of the
+highest AxQOS level present above the requester granted last in that level (wrapping), whatever
+the grants of other levels and the urgent grants between; the reference keeps the last granted
+requester of each of the 16 levels. The same property is ``r_class_rr`` in
+``fl_arb_pick_chk`` (active only with ARB.age_limit 0: test_arb_qos_fair's last phase).
 
 Proofs of ``fl_power_qch`` and ``fl_arb_admit`` (``dv/formal``): planted faults in copies, run
 through the same harness, each failing its property: for ``fl_power_qch`` QACCEPTn falling

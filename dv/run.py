@@ -165,6 +165,10 @@ TESTS = [
     # hits to the refresh limit, scrubbing and timing-set applies; two seeds.
     ("test_state_soak", 721, CONFIGS),
     ("test_state_soak_b", 722, CONFIGS),
+    # Port arbiter: five ports of AxQOS 0 and one of AxQOS 15 saturating reads, then writes:
+    # the aging floor of every port's share, the ports of one class served alike (camera-soc:
+    # doorbell-cam has one AxQOS-0 port beside the high one).
+    ("test_arb_qos_fair", 741, ["camera-soc"]),
 ]
 # Tests too long for the per-landing suite, run by make test-long (not by .ci/run): the power
 # manager's idle counters saturated (2^24 idle cycles in self-refresh, about 31 minutes at
@@ -205,6 +209,12 @@ KNOWN_FAIL = {
          "new set's tRFC for a frequency change only",
          r"Ddr4Violation: rank \d: SRX at nCK \d+ \(cycle \d+ p\d\) violates REF -> any "
          r"same rank tRFC"),
+    ("test_arb_qos_fair", "camera-soc"):
+        ("one port at AxQOS 15 among five at 0: the aged, QoS and plain classes of the port "
+         "arbiter share one round-robin pointer, so after each grant of the high port the "
+         "ports above it are taken first (seed 741: read shares 0.009 and 0.008 for ports 1 "
+         "and 2 against the floor 1/38, write grants 174 against 1,491)",
+         r"FlTestFailure: port arbiter fairness: "),
     ("test_bandwidth", "camera-soc"):
         ("four streams in the same four banks: the read queue holds about 3.5 lines of a stream "
          "per bank when its row opens, and tRC per row visit bounds read utilization near 0.65",

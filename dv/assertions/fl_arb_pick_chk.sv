@@ -16,6 +16,12 @@
 // L; the aging count of a requester is within its refusal count, and once it is
 // aged its count plus its round-robin distance from the last granted requester is
 // at most L + N - 1.
+// Per-class round robin (r_class_rr, also proved: dv/formal/fl_arb_pick, tasks rr_*):
+// with cfg_qos_en, aging off (age limit 0), every weight 0 or 1 and no urgent
+// request, the grant is the first requester of the highest AxQOS level present above
+// the requester granted last in that level (wrapping); a grant in another level or an
+// urgent grant does not change it. Checked once the level has had a taken grant since
+// reset or the last change of the configuration.
 module fl_arb_pick_chk #(
     parameter integer N    = 7,
     parameter integer PW_W = 4
@@ -202,5 +208,63 @@ module fl_arb_pick_chk #(
             else $error("fl_arb_pick_chk: aged requester %0d too far from the pointer", gk);
         end
     endgenerate
+
+    // Per-class round robin: the requester granted last in each AxQOS level (taken
+    // grants without an urgent request), from the ports of the pick only.
+    localparam integer RR_IDX_W = (N > 1) ? $clog2(N) : 1;
+    logic [RR_IDX_W-1:0] rr_ptr       [16];
+    logic [        15:0] rr_ptr_valid;
+    logic [         3:0] rr_top;
+    logic [       N-1:0] rr_cand;
+    logic [       N-1:0] rr_expect;
+    logic                rr_weights_one;
+    logic                rr_check;
+
+    always_comb begin
+        rr_weights_one = 1'b1;
+        rr_top         = '0;
+        for (int k = 0; k < N; k++) begin
+            if (cfg_weight[k*PW_W+:PW_W] > 1) begin
+                rr_weights_one = 1'b0;
+            end
+            if (req[k] && req_qos[k*4+:4] > rr_top) begin
+                rr_top = req_qos[k*4+:4];
+            end
+        end
+        for (int k = 0; k < N; k++) begin
+            rr_cand[k] = req[k] && req_qos[k*4+:4] == rr_top;
+        end
+        rr_expect = '0;
+        for (int j = N; j >= 1; j--) begin
+            if (rr_cand[(int'(rr_ptr[rr_top])+j)%N]) begin
+                rr_expect = N'(1) << ((int'(rr_ptr[rr_top]) + j) % N);
+            end
+        end
+        rr_check = cfg_steady && cfg_qos_en && cfg_age_limit == 8'd0 && rr_weights_one &&
+            !urgent_any && req != '0 && rr_ptr_valid[rr_top];
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst || !cfg_steady) begin
+            rr_ptr_valid <= '0;
+        end else if (grant && !urgent_any) begin
+            for (int k = 0; k < N; k++) begin
+                if (gnt[k]) begin
+                    rr_ptr[req_qos[k*4+:4]]       <= RR_IDX_W'(k);
+                    rr_ptr_valid[req_qos[k*4+:4]] <= 1'b1;
+                end
+            end
+        end
+    end
+
+    r_class_rr :
+    assert property (@(posedge clk) disable iff (rst) rr_check |-> gnt == rr_expect)
+    else
+        $error(
+            "fl_arb_pick_chk: AxQOS level %0d grant %b, its round robin gives %b",
+            rr_top,
+            gnt,
+            rr_expect
+        );
 
 endmodule

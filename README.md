@@ -314,6 +314,15 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
   copy ran at 0.85 bytes per cycle (reads waiting about 2,000 cycles for a row held open by
   write hits).
 
+- `test_arb_qos_fair` (camera-soc): one port at AxQOS 15 among five at AxQOS 0, every port
+  saturating sequential 256-byte reads (then writes) in a bank of its own, arbiter registers at
+  reset: the ports just above the high port in index order take the QoS-0 grants, the others
+  starve (seed 741: read shares 0.009 and 0.008 for ports 1 and 2, worst read 7,206 cycles,
+  against the port arbiter page's floor of 1/38 and the test's bound of 5,164 cycles; write
+  grants 174 for ports 1 and 2 against 1,491 for port 4). The aged, QoS and plain classes share
+  one round-robin pointer; the formal tasks `fl_arb_pick` `rr_n3` and `rr_n7` fail on the same
+  rule (`dv/formal/known_fail.txt`).
+
 Built but not landed, not built, or limits found:
 
 - Scrubber during a controller quiesce (found by `test_state_soak`, doorbell-cam seeds 5 and
