@@ -5,15 +5,16 @@
 # rr_*: the per-class round robin (fl_arb_pick_rr_formal.sv: a grant of one AxQOS level
 # does not change which requester of another level is next in that level).
 [tasks]
-prove_n3 prove pick
-prove_n3_w4 prove pick
-prove_n7 prove pick
+prove_n3 prove pick pick_prove
+prove_n3_w4 prove pick pick_prove
+prove_n7 prove pick pick_prove
 cover_n3 cover pick
 rr_n3 prove rr
 rr_n7 prove rr
 rr_cover_n3 cover rr
 
-# Engines: PDR and k-induction race, the first answer wins. With the harness lemmas the
+# Engines: PDR and k-induction race, the first answer wins (rr_* tasks: PDR alone, the
+# reference pointers are not k-inductive at depth 4 without lemmas on the design's state). With the harness lemmas the
 # assertions are inductive at k = 2 (seen in the induction logs), so depth 4 (base case and
 # induction over 4 steps) completes the proof; a failing induction leaves the task
 # undecided and fails it.
@@ -25,7 +26,7 @@ cover: depth 12
 
 [engines]
 prove: abc pdr
-prove: smtbmc yices
+pick_prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]

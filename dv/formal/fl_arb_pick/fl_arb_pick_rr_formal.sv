@@ -69,14 +69,16 @@ module fl_arb_pick_rr_formal #(
     reg  [        N-1:0]     expect_gnt;
     reg                      expect_any;
     reg  [      IDX_W-1:0]   top_ptr;
+    reg                      top_valid;
     wire                     urgent_any = (req & req_urgent) != {N{1'b0}};
     wire                     grant = gnt_valid && grant_en;
 
-    // Highest level present, its requesters, and the expected grant of its round robin.
+    // Highest level present, its requesters, and the expected grant of its round robin
+    // (constant indices only: a variable part-select would put x bits into the model).
     always @* begin : p_ref
         integer k;
         integer j;
-        integer idx;
+        integer l;
         weights_one = 1'b1;
         for (k = 0; k < N; k = k + 1) begin
             if (cfg_weight[k*PW_W+:PW_W] > 1) begin
@@ -93,14 +95,22 @@ module fl_arb_pick_rr_formal #(
         for (k = 0; k < N; k = k + 1) begin
             cand[k] = req[k] && (req_qos[k*4+:4] == top);
         end
-        top_ptr = ptr_reg[top*IDX_W+:IDX_W];
+        top_ptr   = {IDX_W{1'b0}};
+        top_valid = 1'b0;
+        for (l = 0; l < LEVELS; l = l + 1) begin
+            if (top == l) begin
+                top_ptr   = ptr_reg[l*IDX_W+:IDX_W];
+                top_valid = ptr_valid_reg[l];
+            end
+        end
         expect_gnt = {N{1'b0}};
         expect_any = 1'b0;
         for (j = 1; j <= N; j = j + 1) begin
-            idx = (top_ptr + j) % N;
-            if (!expect_any && cand[idx]) begin
-                expect_gnt = ONE_HOT_0 << idx;
-                expect_any = 1'b1;
+            for (k = 0; k < N; k = k + 1) begin
+                if (!expect_any && cand[k] && ((top_ptr + j == k) || (top_ptr + j == k + N))) begin
+                    expect_gnt = ONE_HOT_0 << k;
+                    expect_any = 1'b1;
+                end
             end
         end
     end
@@ -114,14 +124,17 @@ module fl_arb_pick_rr_formal #(
     // Reference pointers: the requester granted last in each level.
     always @(posedge clk) begin : p_ptr
         integer k;
+        integer l;
         if (rst) begin
             ptr_reg       <= {(LEVELS * IDX_W) {1'b0}};
             ptr_valid_reg <= {LEVELS{1'b0}};
         end else if (grant && !urgent_any) begin
             for (k = 0; k < N; k = k + 1) begin
-                if (gnt[k]) begin
-                    ptr_reg[req_qos[k*4+:4]*IDX_W+:IDX_W] <= k[IDX_W-1:0];
-                    ptr_valid_reg[req_qos[k*4+:4]] <= 1'b1;
+                for (l = 0; l < LEVELS; l = l + 1) begin
+                    if (gnt[k] && (req_qos[k*4+:4] == l)) begin
+                        ptr_reg[l*IDX_W+:IDX_W] <= k[IDX_W-1:0];
+                        ptr_valid_reg[l] <= 1'b1;
+                    end
                 end
             end
         end
@@ -142,7 +155,7 @@ module fl_arb_pick_rr_formal #(
 
     // Property (checked out of reset)
     always @* begin
-        if (past_valid && !rst && !urgent_any && (req != {N{1'b0}}) && ptr_valid_reg[top]) begin
+        if (past_valid && !rst && !urgent_any && (req != {N{1'b0}}) && top_valid) begin
             a_class_rr : assert (gnt == expect_gnt);
         end
     end
