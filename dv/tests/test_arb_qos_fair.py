@@ -34,13 +34,13 @@ the direction):
   is at least 1 / (age_limit + NREQ - 1): 1/38 at camera-soc with age_limit 32, read from the
   ARB value the test programs. Less FLOOR_SLACK grants for the grants at the window's edges.
 - Served alike. The AxQOS-0 ports are one class of one weight (1): the round robin of the
-  class gives each one grant per turn and aging goes round them in order (aged requesters
-  among themselves in round-robin order), so their counts over a window differ only by the
-  phase of the rotations at the window's edges and by the cycles a port has no piece ready
-  (the crossing of a new AR after a completion), a few grants per port, against at least
-  WINDOW * R / 38 grants each (about 80 at R = 0.5 lines per cycle). The test allows the
-  largest count to be at most ALIKE_RATIO times the smallest (25 %, tens of grants); the
-  defect this test was written for gave ratios near 100.
+  class gives each one grant per turn, and aging treats each alike (aged after age_limit
+  grants to others, then served ahead of the QoS classes), so their counts over a window
+  differ only by the phase of the rotation and of the aging at the window's edges and by
+  the cycles a port has no piece ready (the crossing of a new AR after a completion), a few
+  grants per port, against at least WINDOW * R / 38 grants each (about 80 at R = 0.5 lines
+  per cycle). The test allows the largest count to be at most ALIKE_RATIO times the smallest
+  (25 %, tens of grants); the defect this test was written for gave ratios near 100.
 - Latency. A burst of an AxQOS-0 port has at most OUTSTANDING - 1 bursts of its port ahead of
   it, so at most OUTSTANDING * BURST / LINE_BYTES line grants of its port (64) up to its last
   line, each within age_limit + NREQ - 1 grants of the channel (the bound above). At a grant
