@@ -171,6 +171,10 @@ TESTS = [
     # Background scrubbing across a controller quiesce: nothing to DRAM while stopped, with
     # and without clock gating, with a corrected error and a frequency change request.
     ("test_qch_maint", 741, CONFIGS),
+    # Port arbiter: five ports of AxQOS 0 and one of AxQOS 15 saturating reads, then writes:
+    # the aging floor of every port's share, the ports of one class served alike (camera-soc:
+    # doorbell-cam has one AxQOS-0 port beside the high one).
+    ("test_arb_qos_fair", 741, ["camera-soc"]),
 ]
 # Tests too long for the per-landing suite, run by make test-long (not by .ci/run): the power
 # manager's idle counters saturated (2^24 idle cycles in self-refresh, about 31 minutes at
