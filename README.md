@@ -97,8 +97,10 @@ the known-issues list below has failing tests, missed targets and sign-off steps
   (a WRAP burst over several lines can leave its start line with its first visit only;
   `doc/units/axi_port.rst`, "Port reset"). An urgent read burst may overtake a non-urgent
   burst of another ID on its port (`doc/units/axi_port.rst`, "Urgent overtaking").
-- Port arbiter: AXI QoS, weighted round robin, urgent display reads (ARURGENT sideband, per-port
-  mask or QoS level), aging; read admission with a programmable ROB line cap per requester and
+- Port arbiter: AXI QoS, weighted round robin with a pointer per class (urgent, each AxQOS
+  level), urgent display reads (ARURGENT sideband, per-port mask or QoS level), aging (aged
+  requesters in the order they aged; a request held by the admission, a credit or a regulator
+  keeps its age); read admission with a programmable ROB line cap per requester and
   ROB and read-queue entries reserved for urgent reads (ROB_CAP0/1, URGENT_RSV); per-port
   bandwidth regulators (a token bucket per port and direction, regulation only under contention
   as an option, byte and held-cycle counters; BW_RD/BW_WR) and an urgent read budget per window
@@ -149,9 +151,12 @@ the known-issues list below has failing tests, missed targets and sign-off steps
   a gate (`make -C syn clock-gating`; a `test_en` input forces every gate open; no scan
   chain), automatic power-down and
   self-refresh (tCKSRE and tCKSRX counted around the DRAM clock stop), the DFI low-power
-  handshake, Q-channel per port and for the controller (QACCEPTn and QDENY low in reset, the
-  channel leaves reset in Q_STOPPED or Q_EXIT by the level of QREQn; an exit from quiesce wakes
-  the ranks).
+  handshake, Q-channel per port and for the controller (QACCEPTn and QDENY low from the third
+  core clock edge at which `core_rst_n` is low until the core reset ends; the channel leaves
+  reset in Q_STOPPED or Q_EXIT by the level of QREQn; an exit from quiesce wakes the ranks; no
+  new scrub read or write-back from a controller quiesce request to the end of its wake or
+  during a frequency change, whatever CTRL.cg_en, so no DRAM command reaches a rank in
+  Q_STOPPED).
 - Init and training: programmable sequence with tZQinit and tDLLK, unknown-op and lost
   `dfi_init_complete` flags, DFI init, PHY update, controller updates forced after a programmable
   interval with an acknowledge time-out, pattern read-back per rank, ports closed until init and
