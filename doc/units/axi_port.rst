@@ -344,7 +344,10 @@ queues, the write buffer, the ROB and the scheduler run on. The rule:
    ``fl_axi_port_rst``): AWREADY, WREADY and ARREADY are low, BVALID and RVALID are low, every
    word arriving from the B and R FIFOs is popped and discarded, and the outstanding counts and
    the W-owed count are reset. BVALID and RVALID are ``m_valid`` of their FIFO (compare of
-   registers) and-ed with the registered hold; no path runs from ``s_axi_aresetn`` to an output.
+   registers) and-ed with the registered hold; inside ``fl_axi_port`` no path runs from
+   ``s_axi_aresetn`` to an output. The port wrapper of the top level (``fl_ddrc_port``) masks
+   BVALID and RVALID with the pin itself, so that they are low from the edge at which ARESETn
+   falls (AMBA AXI4, "Reset"), before the synchronized reset arrives.
 2. The request crosses into the core clock (two stages). Core side of the port, while
    ``b_flush``: no AR or AW word is given to the split or the write walk; every AR, AW and W
    word still in the FIFOs is popped and discarded. Work already popped completes in the core:
