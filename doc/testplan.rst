@@ -355,6 +355,10 @@ test_single_beat_wr single-beat write bursts on one port: B rate in core cycles 
                     WR_OUT bursts (crossings at the upper end of their range)
 test_port_hold      port reset with B and R responses waiting: none leaves, the port works after
 test_mut_*          tests written for rows of the mutation table (dv/mutants/mutants.tsv)
+test_mut_arb_rr     port arbiter round robin inside one class, aging off, weight 1: ports 0 and 1
+                    saturate reads, then writes (ARB.qos_en 0, then 1 with both at AxQOS 7); grant
+                    counts per port over 2500 cycles differ by at most 4, worst burst latency
+                    within the round-robin bound; data by the model
 test_pd_cke_high    tCKE 400 nCK, tXP at reset, pd_idle 20: each PDE of rank 0 at least tCKE after
                     its PDX (CKE minimum high time)
 test_freq_smoke     frequency change 0 -> 1 -> 0 with the same timing in both sets, traffic in

@@ -77,6 +77,8 @@ TESTS = [
     ("test_mut_ecc_triple", 581, CONFIGS),
     ("test_mut_phyupd_sleep", 591, CONFIGS),
     ("test_mut_fill_rd_class", 601, CONFIGS),
+    # Round robin of one arbiter class (ARB qos_en off and on, aging off, weight 1).
+    ("test_mut_arb_rr", 651, CONFIGS),
     ("test_pd_cke_high", 561, CONFIGS),
     ("test_sched_policy", 251, CONFIGS),
     ("test_wbuf_perf", 261, CONFIGS),
