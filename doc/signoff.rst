@@ -505,6 +505,15 @@ restarted after ``make -C syn budgets``)
    after 3.5 hours (13:12 to 16:43 UTC, stopped then), so the scheduler at camera-soc has no
    timing after placement.
 
+``make gls NUM_CORES=2`` on the RTL of commit b780a90 (the scrubber's quiesce hold and the
+arbiter's pointer per class; the RTL of this tree)
+   PASS, run from a clone of that commit. ``make netlist``: 237,579 cells, 36,836 flops (all
+   DFFHQx4), 16 ICG cells, four fakeregfile_64x64 (the ROB line RAM), 33,107.5 um2.
+   ``dv/gls/run_gls.py`` on that netlist: after the system reset 0 of the 67 control outputs
+   are X or Z; bring-up, the write and read and the eight lines through the ROB's line RAM
+   pass against the reference model (9 writes, 9 reads, 34 R beats), 3,975.0 ns (1,427 core
+   cycles) simulated in 190 s.
+
 ``make gls NUM_CORES=2`` on the RTL of commit fea828d
    PASS (3.5 min, with the netlist already built by the same ``make netlist``).
    ``dv/gls/check_macro_models.py``: the pins of the twelve models match their LEF; the 15

@@ -74,3 +74,24 @@ class FlBankStream:
         now = get_sim_time("ps")
         return [((b.t_resp if b.t_resp is not None else now) - b.t_issue) / cps
                 for c, b in self.issued if c < c1]
+
+
+async def run_window(test, streams, warmup, window, name):
+    """Start the streams, wait `warmup` core cycles, measure over `window` cycles, then stop
+    the streams and drain. Returns (c0, c1), the window's core cycles; fails the test if the
+    grant tap missed a record."""
+    from .fl_base_test import FlTestFailure
+    for s in streams:
+        s.start()
+    await test.idle(warmup)
+    c0 = test.now_cycles()
+    await test.idle(window)
+    c1 = test.now_cycles()
+    for s in streams:
+        s.stop = True
+    for s in streams:
+        await s.halt()
+    await test.drain()
+    if test.tap.missed:
+        raise FlTestFailure(f"{name}: {test.tap.missed} grant records missed")
+    return c0, c1

@@ -59,7 +59,7 @@ import os
 
 import pyuvm
 
-from dv.env.fl_bank_stream import FlBankStream
+from dv.env.fl_bank_stream import FlBankStream, run_window
 from dv.env.fl_base_test import FlBaseTest, FlTestFailure
 from dv.env.fl_grant_tap import FlGrantTap
 from dv.model import fl_regmap as rm
@@ -132,19 +132,8 @@ class FlArbQosFairTest(FlBaseTest):
             base = ((p % 4) << ba_sh) | ((p // 4) << rk_sh)
             qos = HI_QOS if p == hi_port else 0
             streams.append(FlBankStream(self, p, kind, base, span, row_step, BURST,
-                                        OUTSTANDING, IDS, qos,
-                                        self.tb.rnd).start())
-        await self.idle(WARMUP)
-        c0 = self.now_cycles()
-        await self.idle(WINDOW)
-        c1 = self.now_cycles()
-        for s in streams:
-            s.stop = True
-        for s in streams:
-            await s.halt()
-        await self.drain()
-        if self.tap.missed:
-            raise FlTestFailure(f"{name}: {self.tap.missed} grant records missed")
+                                        OUTSTANDING, IDS, qos, self.tb.rnd))
+        c0, c1 = await run_window(self, streams, WARMUP, WINDOW, name)
         nreq = cfg.NUM_PORTS + 1
         counts = [self.tap.count(kind, k, c0, c1) for k in range(nreq)]
         total = sum(counts)

@@ -54,7 +54,7 @@ Figures (fl_metrics.txt): grants per port and worst latency of each phase."""
 
 import pyuvm
 
-from dv.env.fl_bank_stream import FlBankStream
+from dv.env.fl_bank_stream import FlBankStream, run_window
 from dv.env.fl_base_test import FlBaseTest, FlTestFailure
 from dv.env.fl_grant_tap import FlGrantTap
 from dv.model import fl_regmap as rm
@@ -121,18 +121,8 @@ class FlMutArbRrTest(FlBaseTest):
         cfg = self.cfg
         ba_sh, row_step, span = layout
         streams = [FlBankStream(self, p, kind, p << ba_sh, span, row_step, BURST, OUTSTANDING,
-                                IDS, qos, self.tb.rnd).start() for p in PORTS]
-        await self.idle(WARMUP)
-        c0 = self.now_cycles()
-        await self.idle(WINDOW)
-        c1 = self.now_cycles()
-        for s in streams:
-            s.stop = True
-        for s in streams:
-            await s.halt()
-        await self.drain()
-        if self.tap.missed:
-            raise FlTestFailure(f"{name}: {self.tap.missed} grant records missed")
+                                IDS, qos, self.tb.rnd) for p in PORTS]
+        c0, c1 = await run_window(self, streams, WARMUP, WINDOW, name)
         counts = [self.tap.count(kind, k, c0, c1) for k in range(cfg.NUM_PORTS + 1)]
         worst = [max(s.latencies(c1), default=0.0) for s in streams]
         return self.judge(name, kind, counts, worst, c1 - c0)

@@ -321,8 +321,8 @@ Built but not landed, not built, or limits found:
   the DFI datapath reading write data from the write buffer just in time for the write latency
   (line indexes instead of a 6-line FIFO of encoded lines: `fl_dfi_wr` 2,822 to 714 flop bits
   at doorbell-cam), the forward credit and forward release registered (the forward handshake's
-  3040 ps boundary path to 1300 ps in the estimate), the scrubber's quiesce hold, and a timing
-  set applied only while no rank is leaving self-refresh. Their merged tree passed the
+  3040 ps boundary path to 1300 ps in the estimate), a scrubber hold (one like it is in this
+  tree now) and a timing set applied only while no rank is leaving self-refresh. Their merged tree passed the
   doorbell-cam suite, but its `.ci/run` failed two camera-soc tests that pass here:
   `test_freq_switch` (seed 461: no response for 20,000 core cycles with 26 transactions
   outstanding after the first frequency change) and `test_rready_hold_lp` (the controller
