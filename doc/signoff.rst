@@ -372,7 +372,7 @@ the RTL of commit 56b78ac (the sign-off scripts changed after it, the RTL did no
    about 6 hours at the load of that run. Placement of 600,000 cells needs about 18 GB, which
    does not fit beside the two layout runs on this 23 GB machine. Not started.
 
-``make pnr`` on the RTL of this tree (doorbell-cam, the budgets of this tree, NUM_CORES=2 or 3)
+``make pnr`` on the RTL of commit fea828d (doorbell-cam, that commit's budgets, NUM_CORES=2 or 3)
    Third attempt. Unit lists side by side from a copy of the tree (up to four at once, beside
    other simulations; load 20 to 40 on 8 cores). Every unit now places its clock pin alone
    (``syn/unit/clock_pin.tcl``, ``PRE_IO_PLACEMENT_TCL`` of ``syn/unit/config.mk``): the two
@@ -402,8 +402,8 @@ the RTL of commit 56b78ac (the sign-off scripts changed after it, the RTL did no
    result files were removed before this page was written (its figures are the report's line
    as printed then). With the six units of the 6d75c21 attempt whose RTL has not changed
    (``fl_arb_admit``, ``fl_scrub``, both address mappers, ``fl_wrq``, ``fl_arb``; the new
-   budgets of ``fl_scrub`` are looser), 14 of the 18 units have a passing layout of this
-   tree's RTL (``fl_refresh`` re-run with the regenerated budget file; an earlier run had used
+   budgets of ``fl_scrub`` are looser), 14 of the 18 units have a passing layout of that
+   commit's RTL (``fl_refresh`` re-run with the regenerated budget file; an earlier run had used
    one 900 ps looser on ``ref_force``). ``fl_sched`` ran from a copy of a tree with changes that
    did not land: its RTL is this tree's and its budget file differs from this tree's only in
    the logic-level comments (every budget value is the same). ``fl_regs`` was in the flow when

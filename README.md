@@ -207,6 +207,13 @@ WR after it 776 and 768 cycles with both sets at DDR4-3200 (`test_freq_smoke`, i
 (`test_freq_switch`); single-beat write bursts one per 1.001 core cycles (camera-soc) and one
 per 1.998 (doorbell-cam; `test_single_beat_wr`).
 
+Port arbiter fairness (camera-soc, `test_arb_qos_fair`, run with `dv/run.py -c camera-soc -t
+test_arb_qos_fair` on this tree): one port at AxQOS 15 among five at 0, every port saturating
+256-byte bursts in a bank of its own, arbiter registers at reset: the five AxQOS-0 ports get
+0.143 of the read grants each (worst AR to RLAST 609 cycles) and 0.145 of the write grants
+each (503 cycles) with port 3 high, 0.139 each (818 cycles) with port 5 high; the port
+arbiter page's floor is 1/38.
+
 DMA copy throughput (no statement-of-work target; `test_perf_dma`, in `make bench`): a DMA
 engine copies region A to region B 16 MiB above it (the same banks in another row), reads of
 one burst size with the port's read limit open, each burst written once its data has arrived,
