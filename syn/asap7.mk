@@ -10,6 +10,9 @@ export VERILOG_INCLUDE_DIRS = $(addprefix $(FL_ROOT)/,\
 export SDC_FILE            = $(FL_ROOT)/syn/fl_ddrc.sdc
 export ADDITIONAL_LEFS     = $(FL_MACRO_LEFS)
 export ADDITIONAL_LIBS     = $(FL_MACRO_LIBS)
+# The platform's RAM macros are abstract views (LEF and Liberty, no GDS): the merged GDS holds
+# them as empty cells. The platform allows that for fakeram7 only; fakeregfile is the same kind.
+export GDS_ALLOW_EMPTY     = fake(ram|regfile).*
 export CORNER              = WC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
