@@ -372,6 +372,51 @@ the RTL of commit 56b78ac (the sign-off scripts changed after it, the RTL did no
    about 6 hours at the load of that run. Placement of 600,000 cells needs about 18 GB, which
    does not fit beside the two layout runs on this 23 GB machine. Not started.
 
+``make pnr`` on the RTL of this tree (doorbell-cam, the budgets and constraints of this tree, NUM_CORES=2)
+   Fourth attempt, after the scrubber's quiesce hold (``fl_scrub``, ``fl_power``), the
+   arbiter's pointer per class (``fl_arb``) and the chip-pin constraints (section
+   "Constraints"). Unit runs side by side from copies of the tree, up to seven at once on 8
+   cores and 24 GB; every run's sign-off step (``syn/signoff_sta.tcl``) read this tree's SDC
+   and budget files (``make -C syn budgets`` after the RTL changes; the budget files of runs
+   started before the regeneration were replaced before their sign-off step, the layouts
+   themselves placed and routed with the earlier values, which differ by one to three logic
+   levels). Routed and passing (``syn/report.py routed``: every net routed, router DRC report
+   empty, setup and hold met at WC and BC; worst slack in ps; flow minutes from the flow's
+   logs):
+
+   ================================ ======= ======= ========== ========== ======== ======== ====
+   Unit                             cells   flops   setup WC   setup BC   hold WC  hold BC  min
+   ================================ ======= ======= ========== ========== ======== ======== ====
+   fl_init                          3,058   153     +746.6     +966.4     +64.1    +13.5    34
+   fl_power                         1,331   219     +531.4     +797.0     +28.9    +14.5    22
+   fl_scrub                         1,116   50      +469.6     +621.3     +90.3    +18.9    17
+   fl_arb_admit                     465     31      +442.7     +544.7     +97.1    +27.2    8
+   fl_arb                           4,764   669     +173.2     +648.8     +36.6    +12.0    72
+   fl_arb_bw                        1,819   145     +364.1     +504.7     +62.7    +15.7    11
+   fl_rdq                           2,798   387     +283.6     +456.3     +66.9    +12.2    21
+   fl_sched                         18,638  798     +422.5     +940.9     +44.6    +6.9     153
+   fl_axi_port (one of two ports)   23,299  4,455   +404.1     +759.0     +47.3    +5.7     157
+   ================================ ======= ======= ========== ========== ======== ======== ====
+
+   ``fl_arb`` grew from 2,646 cells and 471 flops (the 6d75c21 run) with the pointer per
+   class; its worst setup path is the write grant, ``wr_req_valid[1]`` to ``wr_req_ready[1]``
+   (+173.2 at WC). Routed and failing: ``fl_rob`` (16,970 cells, 2,971 flops, four
+   fakeregfile_64x64; 165 minutes): every net routed, no router DRC violation, hold met,
+   setup at BC +368.5, setup at WC -67.4 on one endpoint, the combinational path from
+   ``rd_rob_idx[0]`` (the DFI datapath's read return) to ``fwd_credit`` (the write buffer's
+   forward credit), the boundary that ``make budgets`` lists at 3,040 ps through it. Its first
+   run stopped in the flow's GDS merge (no GDS view of fakeregfile_64x64; ``GDS_ALLOW_EMPTY``
+   in ``syn/asap7.mk`` now covers it) and was finished from its routed database. Not
+   finished: ``fl_dfi`` (30,347 cells) and ``fl_regs`` (35,761 cells), stopped at the start of
+   detailed routing to keep the machine's memory for the other routes (a first
+   ``fl_axi_port`` route was ended by the kernel's out-of-memory killer at 6.8 GB, with six
+   routes running, and was restarted from its global route). Not run: ``fl_wbuf``, 60,529 cells
+   and 9,764 flops after synthesis (its line storage in flops), more than the 40,000 cells at
+   which the statement of work splits a layout into units; its placement and routing are
+   estimated at about 18 GB on ASAP7, which the other routes left no room for. With the units of earlier attempts whose RTL, budget file and constraints are this
+   tree's (both address mappers and ``fl_wrq`` of 6d75c21, ``fl_bank`` and ``fl_refresh`` of
+   fea828d), 14 of the 18 units have a passing layout of this tree. The target fails.
+
 ``make pnr`` on the RTL of commit fea828d (doorbell-cam, that commit's budgets, NUM_CORES=2 or 3)
    Third attempt. Unit lists side by side from a copy of the tree (up to four at once, beside
    other simulations; load 20 to 40 on 8 cores). Every unit now places its clock pin alone
@@ -648,24 +693,18 @@ Not run, and why
 - Gate-level simulation of camera-soc (eight fakeregfile_64x64, six fakeram7_64x256): not a
   target. The doorbell-cam netlist holds no fakeram7, so the fakeram7 models are checked by
   ``dv/gls/check_macro_models.py`` only.
-- ``make pnr`` as a whole: 15 of the 16 doorbell-cam units were not laid out (``fl_axi_port``,
-  ``fl_scrub``, ``fl_arb``, ``fl_addr_map__u_map_rd``, ``fl_addr_map__u_map_wr``, ``fl_wbuf``,
-  ``fl_rdq``, ``fl_wrq``, ``fl_bank``, ``fl_refresh``, ``fl_dfi``, ``fl_rob``, ``fl_init``,
-  ``fl_power``, ``fl_regs``); ``fl_bank`` was synthesized only. One layout runs at a time on
-  this machine and ``fl_sched`` took the rest of that run. ``syn/report.py`` therefore fails
-  the target (every unit not run is a fail), as it should.
-- ``fl_sched`` detailed routing did not finish (see above): no DRC count, no unrouted count,
-  no timing with extracted parasitics. ``syn/signoff_sta.tcl`` and ``syn/report.py`` were
-  checked on the earlier stages and on constructed reports (a negative slack, a DRC listing,
-  an unrecognized line, a missing unit each fail; all clean passes).
+- ``make pnr`` as a whole: 4 of the 18 doorbell-cam units have no passing layout of this
+  tree: ``fl_rob`` (routed, setup at WC -67.4 on one path), ``fl_dfi`` and ``fl_regs``
+  (stopped at the start of detailed routing for memory) and ``fl_wbuf`` (not run, 60,529
+  cells; see the fourth attempt above). ``syn/report.py`` fails the target, as it should.
 - ``make synth``: synthesis started once (flattened) but not finished, placement not run
   (memory); with hierarchical synthesis (``syn/camera_soc/config.mk``) not run at all, only
   estimated from the scheduler's run (above).
 - ``fl_sched`` at camera-soc: synthesized and timed as a netlist (no wires), placement and the
   ``3_place`` timing not reached (the run stopped in the floorplan timing repair at -385.2). The ``*_paths.rpt`` report of ``syn/signoff_sta.tcl`` was tried on that netlist
   only.
-- ``make gls`` passes on the RTL of 18766e6 and of 593beb6 (see above); the full ``make test``
-  suite was not run on these commits (the tests each change affects were).
+- ``make gls`` passes on the RTL of b780a90, this tree's RTL (see above); ``make test`` ran on
+  this tree in the ``.ci/run`` of ac65c25 (README).
 - The glue of ``fl_ddrc.v`` and its subsystems (reset and Q-channel synchronizers, clock
   gates, the boundary registers) is in no unit run.
 - The budgets are estimates from generic logic levels of the flattened top level, calibrated on

@@ -202,13 +202,12 @@ Other figures of the same run: an urgent read behind a 4 KB non-urgent read of a
 its port 31.5 cycles mean (28.5 on the idle port; `test_urgent_hol`); a read waiting on the
 fill of a partial line 23.1 cycles mean idle and 31.3 mean, 54 worst with five ports streaming
 reads (`test_fill_wait`); a DRAM frequency change from the FREQ_CTRL write to the first RD or
-WR after it 776 and 768 cycles with both sets at DDR4-3200 (`test_freq_smoke`, in
-`make bench`), 1,431 cycles for DDR4-3200 to DDR4-1600 with the clocks changed
+WR after it 763 and 757 cycles with both sets at DDR4-3200 (`test_freq_smoke`, in
+`make bench`), 1,438 cycles for DDR4-3200 to DDR4-1600 with the clocks changed
 (`test_freq_switch`); single-beat write bursts one per 1.001 core cycles (camera-soc) and one
 per 1.998 (doorbell-cam; `test_single_beat_wr`).
 
-Port arbiter fairness (camera-soc, `test_arb_qos_fair`, run with `dv/run.py -c camera-soc -t
-test_arb_qos_fair` on this tree): one port at AxQOS 15 among five at 0, every port saturating
+Port arbiter fairness (camera-soc, `test_arb_qos_fair`, the same run): one port at AxQOS 15 among five at 0, every port saturating
 256-byte bursts in a bank of its own, arbiter registers at reset: the five AxQOS-0 ports get
 0.143 of the read grants each (worst AR to RLAST 609 cycles) and 0.145 of the write grants
 each (503 cycles) with port 3 high, 0.139 each (818 cycles) with port 5 high; the port
@@ -229,33 +228,20 @@ by write-queue hits below the drain watermark. Reads alone on one doorbell-cam p
 6.6 bytes per cycle, near the port's ROB cap of 8 lines over the read latency, which bounds the
 copy's read half.
 
-The `.ci/run` of commit 4856a1a (this tree's RTL and tests; the known-failure entry of
-`test_state_soak` at doorbell-cam was added after it), in a fresh clone with an empty HOME,
-started 08:16 UTC beside two layout runs: `make test` 188 simulations, 183 passed, 1 failed
-(`test_state_soak` at doorbell-cam, since listed), 4 known failures, 72 model unit tests and
-the write buffer unit testbench (10 of 10) passed, 40.6 min; `make formal` 43 of 43 (590 s);
-`make mutants` 29 killed, m06 waived (888 s); `make coverage` passed: line 99.2 % (1,945 of
-1,960), branch 98.7 % (1,310 of 1,327), toggle 96.7 %, 104 of 104 bins; build/ held 2.2 GB at
-the end; the run exited 1 on that one test only. The table below is from the last complete
-passing run.
-
-Verification figures (from the `.ci/run` of 2026-12-20, commit c6bd3cb, in a fresh clone of
-main with an empty HOME, on this 8-core machine with the layout runs paused and one test
-writer's doorbell-cam runs beside it, 39.4 min, 02:25 to 03:04 UTC; it PASSED. The `.ci/run`
-of commit 15cf18b, the same RTL with `test_map_apply_next` and `test_freq_apply_list` added to
-the suite, PASSED too: 43.2 min (03:18 to 04:01 UTC, one layout run beside it for the first
-29 minutes), 171 passed, 0 failed, 3 known failures, coverage 99.2 % / 98.7 %, 104 of 104
-bins, 43 proofs, 29 mutants killed and m06 waived):
+Verification figures (from the `.ci/run` of commit ac65c25, this tree's RTL and tests, in a
+fresh clone of main with an empty HOME on this 8-core machine, 20:07 to 20:58 UTC on
+2026-12-20, beside two layout runs; it PASSED; later commits change documents and the
+suite's start order, `dv/sim_seconds.tsv`, only):
 
 | Figure | Value | Make target |
 |---|---|---|
-| Top-level suite, both configurations | 170 simulations: 167 passed, 0 failed, 3 known failures; 66 model unit tests passed (27.9 min) | `make test` |
+| Top-level suite, both configurations | 195 simulations: 192 passed, 0 failed, 3 known failures; 72 model unit tests passed (35.3 min) | `make test` |
 | Write buffer unit testbench (pyuvm) | 10 of 10 (5 per configuration) | `make test` |
-| RTL line / branch / toggle coverage, both configurations merged | 99.2 % (1,945 of 1,960) / 98.7 % (1,310 of 1,327) / 96.6 % (288,092 of 298,190; no target) | `make coverage` |
+| RTL line / branch / toggle coverage, both configurations merged | 99.3 % (1,965 of 1,979) / 98.7 % (1,326 of 1,344) / 96.7 % (288,988 of 298,902; no target) | `make coverage` |
 | Test plan cover points | 104 of 104 bins hit (`fl.refresh.postponed` 0 to 8 included) | `make coverage` |
-| Formal proofs (arbiters, FIFOs, credit counter, ROB free list, Q-channel state machine, read admission) | 43 tasks, all complete proofs (242 s, two at a time beside the suite) | `make formal` |
-| Mutation check (30 one-line faults in copies, deliberate test bugs; drawn on commit cdd7e85, a row in every unit folder) | 29 killed, 1 waived (m06), no open survivor; 861 s, three copies at a time beside the suite | `make mutants` |
-| `.ci/run` (lint, elab, test, coverage, formal, mutants) | PASSED, 39.4 min (02:25 to 03:04 UTC) | `.ci/run` |
+| Formal proofs (arbiters and the per-class round robin, FIFOs, credit counter, ROB free list, Q-channel state machine, read admission) | 46 tasks, all complete proofs (460 s, two at a time beside the suite) | `make formal` |
+| Mutation check (30 one-line faults in copies, deliberate test bugs; drawn on commit cdd7e85, a row in every unit folder; m17 moved to the line that now holds its function) | 29 killed, 1 waived (m06), no open survivor; 883 s, three copies at a time beside the suite | `make mutants` |
+| `.ci/run` (lint, elab, test, coverage, formal, mutants) | PASSED, 51 min (beside two layout runs) | `.ci/run` |
 
 What the coverage figures count (`make coverage`, from the data of `make test`, RTL files only,
 points of one source position merged over instances and configurations): line, Verilator's line
@@ -271,10 +257,14 @@ pair run side by side on the same loaded machine from builds with and without
 camera-soc.
 
 Synthesis and layout (`doc/signoff.rst` has the details and what each run used): `make pnr`
-fails (on commit 6d75c21 eight of 18 doorbell-cam units routed and met setup and hold at both
-corners, fl_init kept two router DRC violations, the others were not finished; known issues); `make synth` was not run; `make gls`
-passed on the doorbell-cam netlist of commit 6d75c21 (0 of 67 control outputs unknown after
-reset; 257,916 cells) and was not run on this tree. Clock gating, `make -C syn clock-gating`:
+fails: 14 of the 18 doorbell-cam units have a passing layout of this tree with its
+constraints (every net routed, no router DRC violation, setup and hold met at WC and BC),
+`fl_rob` misses setup at WC by 67.4 ps, `fl_dfi` and `fl_regs` were not finished and `fl_wbuf`
+(60,529 cells) was not run (known issues). `make synth` was not run. `make gls` passes on
+this tree's doorbell-cam netlist (237,579 cells, four fakeregfile_64x64 for the ROB line RAM,
+simulated with the gate-level macro models of `dv/gls/`): 0 of 67 control outputs unknown
+after reset; bring-up, a write and read, and eight lines read back through the ROB line RAM
+checked against the reference model. Clock gating, `make -C syn clock-gating`:
 91.8 % of camera-soc's flop bits and 91.5 % of doorbell-cam's behind a gate. Line storage,
 flops or macros chosen per array by area (`doc/signoff.rst`, "RAM macros and area").
 
@@ -337,28 +327,44 @@ Built but not landed, not built, or limits found:
   exit not issued before the time-out), and `test_state_soak_b` at camera-soc with its
   schedule shortened. Not localized to one of the changes.
 
-- Sign-off: `make pnr` fails, after three attempts (commits 32a03c0/7421e85, 6d75c21 and
-  this tree; `doc/signoff.rst`). 14 of the 18 doorbell-cam units have a passing layout of
-  this tree's RTL (every net routed, no router DRC violation, setup and hold met at WC and
-  BC): fl_arb_admit, fl_scrub, both address mappers, fl_wrq and fl_arb (6d75c21, RTL
-  unchanged since), fl_rdq, fl_init (its two DRC violations were the clock pin's neighbours;
-  the clock pin is now placed alone), fl_power, fl_arb_bw, fl_bank (20,074 cells, 116
-  minutes), fl_axi_port (23,299 cells, 149 minutes), fl_refresh and fl_sched (18,638 cells).
-  Of these, fl_init, fl_power, fl_axi_port and fl_sched have chip-facing ports and were laid
-  out before the SDC gave those ports the chip pins' minimum delays, driving cells and loads:
-  with the present constraints 10 units have a passing layout, and these four, fl_dfi and
-  fl_regs need a layout.
-  Not finished: fl_regs (in the flow when this was written), fl_dfi, fl_rob and fl_wbuf. `make synth`
-  (camera-soc whole) was not run: estimated 6 hours of synthesis at the machine's load and
-  about 18 GB for placement; the scheduler alone at camera-soc went through hierarchical synthesis (90 minutes, 151,262 cells) and missed its
+- Core reset before a port reset: a core reset (`core_rst_n`) asserted while a port's
+  `s_axi_aresetn` is still high withdraws that port's waiting BVALID or RVALID, which AMBA AXI4
+  ("Handshake process") forbids outside the master's reset; the integration guide asks for
+  the port resets together with the core reset, and the bound AXI checker is disabled by the
+  port's copy of the core reset for that case (`test_core_port_reset` asserts them apart).
+- Q-channel checkers: the controller and port channels' reset rule (`fl_qch_chk`) is always
+  on; the power manager's own device reset rule (`fl_power_qch_chk` r_*) runs only with
+  `+fl_qch_reset_rule`, in `test_qch_reset_rule`.
+- `test_qch_maint` accepts a scrubber write-back owed at a controller quiesce either in the
+  drain or after the wake; the power manager page now has it after the wake, which the test
+  does not require.
+- `fl_sync_pulse` (common cells, not instantiated in the shipped RTL): its bound checker turns
+  its extra-pulse rule off while either reset is high, so a destination reset released more
+  than the synchronizer depth after the source reset (a spurious pulse, common cells page) is
+  not caught.
+- Sign-off: `make pnr` fails, after four attempts (commits 32a03c0/7421e85, 6d75c21, fea828d
+  and this tree; `doc/signoff.rst`). 14 of the 18 doorbell-cam units have a passing
+  layout of this tree's RTL, budgets and constraints (every net routed, no router DRC
+  violation, setup and hold met at WC and BC). `fl_rob` (16,970 cells) routes with no DRC
+  violation and meets hold, but misses setup at WC by 67.4 ps on one combinational path
+  through the unit, from the DFI datapath's read return `rd_rob_idx` to the write buffer's
+  forward credit `fwd_credit` (the boundary that `make -C syn budgets` lists at 3,040 ps
+  through it; a registered forward credit was built before and did not land). `fl_dfi`
+  (30,347 cells) and `fl_regs` (35,761 cells) were stopped at the start of detailed routing
+  for memory (24 GB beside the other routes) and have no routed result. `fl_wbuf` was not
+  run: 60,529 cells and 9,764 flops at doorbell-cam, its line storage in flops, more than the
+  40,000 cells at which the statement of work splits a layout, and an estimated 18 GB to
+  route. Camera-soc's unit budget files were not regenerated since the chip-facing ports got
+  their own constraints, so `make -C syn place-<unit> PNR_CONFIG=camera_soc` judges those
+  ports by the internal rule. `make synth` (camera-soc whole) was not run: estimated 6 hours
+  of synthesis at the machine's load and about 18 GB for placement; the scheduler alone at
+  camera-soc went through hierarchical synthesis (90 minutes, 151,262 cells) and missed its
   unit input budgets by 452 ps without wires (input registered since, not re-timed), with
   +74 ps flop to flop; it has no timing after placement. The unit I/O budgets are estimates
   from logic levels; 477 camera-soc unit ports need more than a cycle across both sides of
   their boundary in that estimate, and the forward handshake into the read admission is
   3040 ps through the subsystem boundary in the doorbell-cam estimate (a register there broke
-  the admission's count and was taken out, `doc/architecture.rst`). `make gls` passed on the
-  doorbell-cam netlist of 6d75c21 (0 of 67 control outputs unknown after reset, a write and
-  its read back checked; 257,916 cells, 41,261 flops); the RTL has changed since.
+  the admission's count and was taken out, `doc/architecture.rst`).
 - Structure: the top level is split into subsystems (`fl_ddrc_port` per port, `fl_ddrc_req`,
   `fl_ddrc_queue`, `fl_ddrc_cmd`; `doc/architecture.rst`, "Subsystems", lists every boundary
   signal, registered or combinational with its reason), but `fl_ddrc.v` is still 1,274 lines
@@ -438,12 +444,11 @@ Built but not landed, not built, or limits found:
   reserved bits.
 - Performance counters: the register map does not define a row hit or miss; the RTL counts every
   queued entry that saw its row closed as a miss.
-- `.ci/run` takes 39.4 minutes (the `.ci/run` of c6bd3cb, which passed), against the statement
-  of work's aim of half an hour (72 minutes before the register walk was split into four
-  simulations and the mutant copies compiled through ccache beside the suite). Its longest
-  path is `make test` (27.9 minutes: the camera-soc build, then the longest camera-soc
-  simulations, `test_bw_regulator` 864 s in the earlier run); `make coverage` follows it. The
-  suite's simulations take about 200 minutes of processor time on 8 cores, so the aim needs
-  shorter simulations, not only a better order (not done).
+- `.ci/run` takes 51 minutes (the `.ci/run` of ac65c25, which passed, beside two layout runs;
+  39.4 minutes for c6bd3cb on a quiet machine), against the statement of work's aim of half an
+  hour. Its longest path is `make test` (35.3 minutes: the camera-soc build, then the longest
+  camera-soc simulations); `make coverage` follows it. The suite's simulations take about 200
+  minutes of processor time on 8 cores, so the aim needs shorter simulations, not only a
+  better order (not done).
 - Next-release features not built: per-bank refresh, a second channel with interleaving,
   inline ECC.
