@@ -7,14 +7,14 @@ is handed over as soon as any completes), AXI IDs 0 .. ids-1 in turn, a fixed Ax
 burst is kept with the core cycle of its handoff; writes carry random data, and the
 scoreboard checks every response."""
 
-import cocotb
 from cocotb.triggers import First
 from cocotb.utils import get_sim_time
 
 from .fl_seq_bursts import FlSeqBursts
+from .fl_traffic import FlStreamTask
 
 
-class FlBankStream:
+class FlBankStream(FlStreamTask):
     def __init__(self, test, port, kind, base, span, row_step, nbytes, open_max, ids, qos,
                  rnd):
         self.test = test
@@ -34,17 +34,6 @@ class FlBankStream:
 
     def addr(self, off):
         return self.base + off % self.span + (off // self.span) * self.row_step
-
-    def start(self):
-        self.stop = False
-        self.task = cocotb.start_soon(self._run())
-        return self
-
-    async def halt(self):
-        self.stop = True
-        if self.task is not None:
-            await self.task
-            self.task = None
 
     async def _run(self):
         t = self.test

@@ -16,7 +16,26 @@ FOOTPRINT = 64 << 20       # bytes of each port's region
 REGION = 128 << 20         # distance between the ports' regions
 
 
-class FlStream:
+class FlStreamTask:
+    """A traffic loop (the subclass's _run) run as one cocotb task until its stop flag is set:
+    start() launches it, halt() sets the flag and waits for the loop to end."""
+
+    task = None
+    stop = False
+
+    def start(self):
+        self.stop = False
+        self.task = cocotb.start_soon(self._run())
+        return self
+
+    async def halt(self):
+        self.stop = True
+        if self.task is not None:
+            await self.task
+            self.task = None
+
+
+class FlStream(FlStreamTask):
     def __init__(self, test, port, kind, open_max=None, max_lines=4, qos=0, urgent=0,
                  base=None, footprint=FOOTPRINT, ids=None, rnd=None):
         cfg = test.cfg
@@ -36,17 +55,6 @@ class FlStream:
         self.issued = []           # (core cycle of the handoff, pieces, burst)
         self.bursts = []
         self.task = None
-
-    def start(self):
-        self.stop = False
-        self.task = cocotb.start_soon(self._run())
-        return self
-
-    async def halt(self):
-        self.stop = True
-        if self.task is not None:
-            await self.task
-            self.task = None
 
     async def _run(self):
         t = self.test
