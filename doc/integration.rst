@@ -202,8 +202,10 @@ Bring-up sequence (software)
 An address-map shadow set that is not a bijection, or a ``CTRL.map_apply`` while requests are
 outstanding, is refused (``STATUS.map_err``, ``IRQ_RAW.map_err``) and the previous map stays in
 use; to change the map after initialization, stop the masters, wait until they have their
-responses, write the shadow set and ``CTRL.map_apply``. A timing set that breaks a controller
-limit is refused at apply (``IRQ_RAW.timing_err``).
+responses, write the shadow set and ``CTRL.map_apply``. An apply is also refused while a
+refresh, ZQ calibration or low-power command of the controller's own waits in the scheduler:
+repeat it. A shadow set that is not legal is refused every time. A timing set that breaks a
+controller limit is refused at apply (``IRQ_RAW.timing_err``).
 
 Quiesce and low power
 ---------------------

@@ -182,9 +182,10 @@ The shadow set becomes active on CTRL.init_start (before initialization, with th
 and on CTRL.map_apply, which is taken only before initialization or while the controller is
 idle: no request in any port, queue, the write buffer or the ROB, the maintenance requester
 idle, the scheduler and the DFI datapath idle. (Stop the masters, or clear CTRL.ctrl_en, and
-wait for the outstanding requests to complete first.) An apply with an illegal shadow set or a
-busy controller is refused: the active set is unchanged, STATUS.map_err stays set until an
-apply succeeds, and IRQ_RAW.map_err is set. Because any two fields can be moved in one apply,
+wait for the outstanding requests to complete first; a refresh, ZQ calibration or low-power
+command of the controller's own waiting in the scheduler also refuses it: repeat the apply.)
+An apply with an illegal shadow set or a busy controller is refused: the active set is
+unchanged, STATUS.map_err stays set until an apply succeeds, and IRQ_RAW.map_err is set. Because any two fields can be moved in one apply,
 every legal map can be reached from every other one.
 
 MAP_LIMIT is a multiple of 4 KiB because AXI4 bursts never cross a 4 KiB boundary (AMBA AXI
@@ -225,7 +226,10 @@ Offset Name       Type Reset          Fields
                                       | [15:0] interval: scrub pacing: a read is offered interval +
                                         2 cycles after the previous one was granted, or once that
                                         read (and a corrected line's write-back) is done if later:
-                                        one read at a time
+                                        one read at a time. A new interval takes effect when the
+                                        timer next reloads (at the next grant, or under the quiesce
+                                        hold); after a core reset the first read comes 4,098 cycles
+                                        after the reset ends (ECC unit page)
 0x03C  CTRLUPD    RW   0x0000_0000    | Controller update
                                       | [15:0] interval: idle controller update interval (cycles; 0
                                         = off)

@@ -55,7 +55,11 @@ void fl_ddrc_set_timing(const struct fl_ddrc *d, const uint16_t t[FL_T_NUM])
     }
 }
 
-/* Writes the shadow map and applies it; call before init (or with the controller idle). */
+/* Writes the shadow map and applies it; call before init (or with the controller idle).
+ * FL_ERR_MAP: the apply was refused and the previous map stays in use. After init that can
+ * also be a refusal by a refresh, ZQ calibration or low-power command of the controller's own
+ * waiting in the scheduler; the caller repeats the call (an illegal map is refused every time,
+ * STATUS.map_err stays set). */
 int fl_ddrc_set_map(const struct fl_ddrc *d, uint32_t map0, uint32_t map1, uint32_t map2,
                     uint32_t limit)
 {

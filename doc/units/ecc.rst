@@ -66,10 +66,11 @@ Use in the controller
 Background scrubber
 -------------------
 
-``fl_scrub`` (``rtl/ecc/fl_scrub.v``), with CTRL.scrub_en, reads one line every SCRUB.interval
-cycles, walking the line addresses 0 to MAP_LIMIT - 1; a line read with a corrected error gets
-a forced read-modify-write write-back (zero strobes: the write buffer fills the line from DRAM
-through the decoder and writes it back), uncorrectable lines are left as they are. One read is
+``fl_scrub`` (``rtl/ecc/fl_scrub.v``), with CTRL.scrub_en, offers a read SCRUB.interval + 2
+cycles after the previous one was granted, one at a time (register map, SCRUB), walking the
+line addresses 0 to MAP_LIMIT - 1; a line read with a corrected error gets a forced
+read-modify-write write-back (zero strobes: the write buffer fills the line from DRAM through
+the decoder and writes it back), uncorrectable lines are left as they are. One read is
 outstanding at a time; its requests are valid/ready at the arbiter, valid held until taken.
 
 While the power manager's maint_hold is high (power manager unit page, "Q-channel": a
@@ -78,9 +79,20 @@ scrubber starts no read and offers no write-back. A request already shown stays 
 taken and a read in flight completes. A write-back owed under the hold waits and is offered
 when the hold falls; meanwhile the scrubber reports idle (nothing of it is queued, and the
 write-back reads the line again when it runs). The interval timer reloads while held and the
-address is kept, so the next read comes SCRUB.interval cycles after the hold falls, at the
-next line (or the same line, if its read had not been shown when the hold rose).
+address is kept, so the next read is offered SCRUB.interval + 1 cycles after the hold falls (the
+first cycle with it low), at the next line (or the same line, if its read had not been shown
+when the hold rose).
 
+maint_hold is also high from the core reset until the controller channel first reaches RUN
+(with QREQn high, the first cycle after the core reset ends), so after reset no read is offered
+until SCRUB.interval + 1 cycles after that, with the interval then in force: the reset value
+4,096, as no register write reaches the core that early. The first read after a core reset is
+offered 4,098 core cycles after the reset ends (integration guide, "Resets"), or in the cycle
+after CTRL.scrub_en takes effect, if that is later. A new SCRUB.interval takes effect when the
+timer next reloads (at the next grant, or under the hold).
+
+Not implemented, limits
+-----------------------
 
 - As for every SECDED code, three or more flipped bits can alias to a correctable pattern and
   be miscorrected silently; a poisoned word that later also suffers a single-bit error can read

@@ -99,8 +99,9 @@ work for the rank wakes it.
 
 Maintenance hold. maint_hold, a register of this unit, is high from the controller channel's
 request (QREQn low seen after its synchronizer: REQUEST) until its wake is done (back in RUN:
-not every rank in self-refresh and none leaving it), whatever CTRL.cg_en, and while a frequency
-change is busy. Under it the maintenance requester (``fl_scrub``) starts no scrub read and
+not every rank in self-refresh and none leaving it), whatever CTRL.cg_en, while a frequency
+change is busy, and from the core reset until the channel first reaches RUN (its reset value is
+1). Under it the maintenance requester (``fl_scrub``) starts no scrub read and
 offers no write-back of a corrected line (ECC unit page, "Background scrubber"). A scrub request
 already shown to the arbiter stays valid until taken, and a read in flight completes with its
 line taken, both within the drain; a write-back owed under the hold is no outstanding work (the

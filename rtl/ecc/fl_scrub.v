@@ -1,7 +1,7 @@
 // fl_scrub: the internal maintenance requester at the arbiter (index NUM_PORTS): the
 // background ECC scrubber and the training pattern read-back.
-// Scrubber: when enabled, reads one line every cfg_scrub_interval cycles, walking the line
-// addresses from 0 up to cfg_map_limit - 1 and wrapping. A line that returns with a corrected
+// Scrubber: when enabled, offers a read cfg_scrub_interval + 2 cycles after the last grant,
+// one at a time, walking the lines 0 to cfg_map_limit - 1 and wrapping. A line with a corrected
 // error is rewritten by a zero-strobe forced read-modify-write write piece: the write buffer
 // fills the line from DRAM (the decoder corrects it) and writes it back, atomically with
 // respect to every other access to that line. Lines with uncorrectable errors are left as they
@@ -10,7 +10,7 @@
 // write-back is offered; a request already offered stays valid until taken, a read in flight
 // completes and its line is taken. A write-back owed under the hold waits (S_SCRUB_HELD, not
 // busy, so the quiesce drain does not wait for it) and is offered when the hold falls; the
-// timer reloads under the hold, so the next read comes cfg_scrub_interval cycles after it.
+// timer reloads under the hold, so the next read comes cfg_scrub_interval + 1 cycles after it.
 // Training: on train_req, writes a pattern line to line 0 of every rank, waits until the
 // write buffer is empty (so the read-back comes from DRAM, not from the buffer), reads each
 // line back and compares; train_pass[r] reports the result and train_done pulses.
