@@ -211,7 +211,7 @@ Combinational, kept (the exceptions of the budget):
    * - ``rd_req_ready``, ``wr_req_ready``
      - req
      - port
-     - 37, 29
+     - 34, 29
      - The arbiter's grant in the cycle of the request. Registering it needs a skid buffer
        in the port, a cycle more on the idle row-hit read (19 of 21 cycles, test_latency).
    * - ``rsp_data``
@@ -222,15 +222,15 @@ Combinational, kept (the exceptions of the budget):
    * - ``fwd_req_valid``, ``fwd_req_ready``
      - queue
      - req
-     - 45
+     - flop, 7
      - The forward handshake (the write buffer's bank-conflict check behind the ROB's
-       credit), counted by the read admission as a read-queue release: 3040 ps through the
-       boundary with the admission's input register in the estimate of ``make -C syn
-       budgets``, past the 2500 ps cycle (a known timing risk). A register at the boundary
-       made the release two cycles late in the admission, whose count must take a release in
-       the cycle after it (the queue offers the entry to the arbiter then): the admission's
-       free count wrapped below zero and its checker stopped ``test_mut_rdq_full`` at
-       camera-soc (``m_rdq_credit``), so the register was taken out again.
+       credit, which compares the ROB forward FIFO's registered level only), counted by the
+       read admission as a read-queue release: 8 levels to the admission's input register
+       (490 ps in ``make -C syn budgets``). A register at the boundary made the release two
+       cycles late in the admission, whose count must take a release in the cycle after it
+       (the queue offers the entry to the arbiter then): the admission's free count wrapped
+       below zero and its checker stopped ``test_mut_rdq_full`` at camera-soc
+       (``m_rdq_credit``), so the handshake stays combinational.
    * - ``rsp_line_done``
      - port
      - req
@@ -240,7 +240,7 @@ Combinational, kept (the exceptions of the budget):
    * - ``fwd_credit``, ``rdq_credit``
      - req, queue
      - queue, req
-     - 44, 3
+     - 4, 3
      - Credits: one cycle late, they would let the buffer forward into a full ROB forward
        FIFO, or the arbiter grant into a full read queue; the margins are inside fl_rob and
        fl_rdq.

@@ -181,9 +181,10 @@ Read reorder buffer (fl_rob)
 - Completion: a DRAM line (rd_valid) writes the line RAM and the entry's error flags; a forward
   enters a 6-line FIFO that writes the RAM and the entry's uncorrectable flags (fwd_uerr, no
   corrected flag) in cycles without a DRAM line (fwd_credit while at most three lines are held,
-  covering the forwards accepted and not yet delivered; sizing under "Line storage"). The RAM
-  has one write port and DRAM
-  lines take it in every cycle they arrive (they have no back-pressure), so under a saturating
+  covering the forwards accepted and not yet delivered; sizing under "Line storage"; a compare
+  of the FIFO's registered level only, so the read return and the release pick of the cycle do
+  not reach the write buffer's forward handshake). The RAM has one write port and DRAM lines
+  take it in every cycle they arrive (they have no back-pressure), so under a saturating
   read stream a forward could wait for a gap indefinitely; the FIFO's head line is therefore
   also a release candidate of its own (forward bypass, below) and leaves the FIFO when released,
   whether or not it was written to the RAM (a RAM write in the same cycle is harmless: the

@@ -161,7 +161,10 @@ module fl_rob #(
     // Drains into the line RAM in cycles without an arriving DRAM line (which has the write
     // port every cycle it comes), or leaves by the forward bypass (pick_fbp). With both in one
     // cycle the RAM write is harmless: the released entry is not marked complete.
+    // Read only by the bound checker (fl_rob_rel_chk): the credit keeps every forward taken.
+    /* verilator lint_off UNUSEDSIGNAL */
     wire                 fwd_ready;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire                 fwd_head_valid;
     wire                 fwd_wr;
     wire                 pick_fbp;
@@ -192,9 +195,12 @@ module fl_rob #(
     assign fwd_head_idx  = fwd_head[FWD_W-1-:IDX_W];
     assign fwd_head_uerr = fwd_head[LINE_W+:WORDS];
     assign fwd_head_data = fwd_head[LINE_W-1:0];
-    // fwd_ready is high whenever the level allows a credit; it is part of the term so that
-    // the credit is never high while the FIFO would refuse a line.
-    assign fwd_credit    = fwd_ready && (fwd_level <= FWD_LEVEL_MAX);
+    // The credit is a compare of the registered level only: at most FWD_LEVEL_MAX lines held
+    // leaves the FIFO not full, so the credit never promises room that fwd_ready refuses
+    // (fl_rob_rel_chk: fwd_valid |-> fwd_ready). fwd_ready also carries the pop of this
+    // cycle (m_ready), which depends on the arriving DRAM line and the release pick; keeping
+    // it out of the credit keeps the read return off the write buffer's forward handshake.
+    assign fwd_credit    = (fwd_level <= FWD_LEVEL_MAX);
 
     generate
         for (ge = 0; ge < DEPTH; ge = ge + 1) begin : g_fwd_dec
