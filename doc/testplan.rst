@@ -539,6 +539,20 @@ test_qch_maint           register reset values (CTRL.cg_en 0), CTRL.scrub_en, no
                          DFI, no dfi_init_start until QREQn rises; then the change runs (one PHY
                          handshake after the wake, FREQ_STAT.active, dfi_frequency, freq_done,
                          each rank's last SRX followed by the list's MRS and a ZQCL)
+test_scrub_pacing        no AXI traffic, CTRL.scrub_en and SCRUB.interval 16 at bring-up, timed at
+                         the scrubber's read request (rd_req_valid/ready), line return and
+                         synchronized reset: the first read offered 4,098 cycles after the core
+                         reset ends (the reset interval in force; the reset ends at the second
+                         core_clk edge after core_rst_n rises); at 100 and 300, 12 gaps each of
+                         interval + 2 from grant to next offer (a gap lengthened by a round trip
+                         longer than the interval allowed 1 to 4 cycles after the line returns, at
+                         most a third); a new interval written after a grant: the next gap the old
+                         interval + 2, the one after the new (100 to 300, 300 to 100); three
+                         controller quiesces (CTRL.cg_en 0 and 1, the read done or in flight): no
+                         read offered from the request until the hold falls, the first read
+                         interval + 1 after it (window Q + interval .. Q + interval + 2, Q the
+                         first cycle with QACCEPTn high: the documents do not pin the hold's fall
+                         to one cycle); no write-back
 test_state_soak          the states above mixed (also ``test_state_soak_b``, the suite's second
                          seed): random traffic on every port (reads, full and partial writes, a
                          region shared by all ports, several IDs, urgent reads) with a schedule
@@ -574,6 +588,15 @@ first (a command picked while its rank is blocked); with that stop ignored
 stopped (dfi_init_start and the PHY handshake in Q_STOPPED, then an SRX); no write-back of a corrected scrub line
 (``fl_scrub``): fails in the corrected-error case (the line not rewritten after the wake). The
 scrubber reading on in Q_STOPPED with CTRL.cg_en 0 is the failure of the unmended design.
+
+Planted faults of ``test_scrub_pacing`` (copies of ``fl_scrub``, ``dv/run.py --replace``; the first
+and the third at both configurations, the others at doorbell-cam): the timer reloaded with
+SCRUB.interval - 1 fails the first read after the reset (4,097 cycles); the same only at a grant
+fails the gaps at 100 (101); no reload under the hold fails the first read after the reset (offered
+once CTRL.scrub_en is set); no reload under the hold after the first grant fails the first quiesce
+(a read offered the cycle after QACCEPTn rises); a written interval loaded at once fails the first
+read after the reset (the bring-up write), and loaded at once only after the first grant fails the
+change 100 to 300 (gap 318, expected 102).
 
 Cases of the clock-gate enables of the register file and the power manager (register file unit
 page and power manager page, "Clock gating"): each case depends on a term of a gate enable that

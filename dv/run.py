@@ -173,6 +173,9 @@ TESTS = [
     # Background scrubbing across a controller quiesce: nothing to DRAM while stopped, with
     # and without clock gating, with a corrected error and a frequency change request.
     ("test_qch_maint", 741, CONFIGS),
+    # Background scrubber pacing: the first read after the core reset, interval + 2 after a
+    # grant, a new interval at the next reload, interval + 1 after a quiesce's hold falls.
+    ("test_scrub_pacing", 761, CONFIGS),
     # Port arbiter: five ports of AxQOS 0 and one of AxQOS 15 saturating reads, then writes:
     # the aging floor of every port's share, the ports of one class served alike (camera-soc:
     # doorbell-cam has one AxQOS-0 port beside the high one).

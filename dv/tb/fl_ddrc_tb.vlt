@@ -27,3 +27,11 @@ public_flat_rw -module "fl_ddrc" -var "ctrl_sleep"
 // High-water mark of the ROB's forward FIFO, kept by its bound checker: test_fwd_fifo_full
 // requires that the traffic filled the FIFO.
 public_flat_rw -module "fl_rob_rel_chk" -var "fwd_level_max"
+// Background scrubber's read request at the arbiter, its line return, its corrected-line
+// write-back request and its synchronized core reset: test_scrub_pacing times the scrub reads
+// from them (ECC unit page, "Background scrubber").
+public_flat_rw -module "fl_scrub" -var "rst"
+public_flat_rw -module "fl_scrub" -var "rd_req_valid"
+public_flat_rw -module "fl_scrub" -var "rd_req_ready"
+public_flat_rw -module "fl_scrub" -var "rsp_valid"
+public_flat_rw -module "fl_scrub" -var "wr_req_valid"
