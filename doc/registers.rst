@@ -227,8 +227,9 @@ Offset Name       Type Reset          Fields
                                         2 cycles after the previous one was granted, or once that
                                         read (and a corrected line's write-back) is done if later:
                                         one read at a time. A new interval takes effect when the
-                                        timer next reloads (at the next grant, or under the quiesce
-                                        hold); after a core reset the first read comes 4,098 cycles
+                                        timer next reloads (at the next grant, or under the
+                                        maintenance hold of a quiesce, a frequency change or the
+                                        reset); after a core reset the first read comes 4,098 cycles
                                         after the reset ends (ECC unit page)
 0x03C  CTRLUPD    RW   0x0000_0000    | Controller update
                                       | [15:0] interval: idle controller update interval (cycles; 0

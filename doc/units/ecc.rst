@@ -67,8 +67,9 @@ Background scrubber
 -------------------
 
 ``fl_scrub`` (``rtl/ecc/fl_scrub.v``), with CTRL.scrub_en, offers a read SCRUB.interval + 2
-cycles after the previous one was granted, one at a time (register map, SCRUB), walking the
-line addresses 0 to MAP_LIMIT - 1; a line read with a corrected error gets a forced
+cycles after the previous one was granted, or 2 cycles after that read's line returns (and a
+corrected line's write-back is taken) if later: one at a time (register map, SCRUB). It walks
+the line addresses 0 to MAP_LIMIT - 1; a line read with a corrected error gets a forced
 read-modify-write write-back (zero strobes: the write buffer fills the line from DRAM through
 the decoder and writes it back), uncorrectable lines are left as they are. One read is
 outstanding at a time; its requests are valid/ready at the arbiter, valid held until taken.
@@ -83,13 +84,14 @@ address is kept, so the next read is offered SCRUB.interval + 1 cycles after the
 first cycle with it low), at the next line (or the same line, if its read had not been shown
 when the hold rose).
 
-maint_hold is also high from the core reset until the controller channel first reaches RUN
-(with QREQn high, the first cycle after the core reset ends), so after reset no read is offered
+maint_hold is also high from the core reset until the controller channel first reaches RUN:
+with QREQn high the channel is in EXIT in cycle 0, the first cycle out of the core reset
+(integration guide, "Resets"), and in RUN with maint_hold low from cycle 1. No read is offered
 until SCRUB.interval + 1 cycles after that, with the interval then in force: the reset value
 4,096, as no register write reaches the core that early. The first read after a core reset is
-offered 4,098 core cycles after the reset ends (integration guide, "Resets"), or in the cycle
-after CTRL.scrub_en takes effect, if that is later. A new SCRUB.interval takes effect when the
-timer next reloads (at the next grant, or under the hold).
+therefore offered in cycle 4,098, or in the cycle after CTRL.scrub_en takes effect, if that is
+later (``test_scrub_pacing``). A new SCRUB.interval takes effect when the timer next reloads
+(at the next grant, or under the hold).
 
 Not implemented, limits
 -----------------------
