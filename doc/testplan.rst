@@ -559,8 +559,9 @@ test_state_soak          the states above mixed (also ``test_state_soak_b``, the
                          drawn from the seed of gaps (power-down and self-refresh by CTRL.pd_en and
                          sr_en; some followed by short wakes, self-refresh entered and left often),
                          controller and port quiesces under traffic (accepted or denied), port
-                         resets (the port's first write after its reset to a scratch line, so that
-                         the grant monitor's write drain is unambiguous), RREADY or BREADY held 300
+                         resets (each once its port has a transaction open outside a gap; the
+                         port's first write after its reset to a scratch line, so that the grant
+                         monitor's write drain is unambiguous), RREADY or BREADY held 300
                          to 4000 cycles, row-hit windows (refresh to its limit, tREFI 1600 nCK,
                          extended until REF_STATUS shows the limit), the scrubber, and shadow timing
                          sets applied at self-refresh (a gap forced if none comes), each at a random
@@ -1425,6 +1426,19 @@ doorbell-cam, 27,000 to 39,000 cycles and 240 to 590 s at camera-soc.
   a FIXED read of port 1 at cycle 29100). The restarted port's first write now goes to a
   scratch line; with that, the same seed and copy pass. The write drain itself keeps the
   ambiguity for the other tests.
+- Found in the test and fixed: the grant monitor's read drain after a port reset ended only at
+  the first grant that matched no drained piece. A burst issued after the reset with the ARID
+  and line of a drained burst that the core had dropped (FIXED, 16 pieces of one line) had its
+  grants taken as the drained burst's, and its R data then failed with "R data of a piece whose
+  grant was not seen" (doorbell-cam seed 1002: port 1 reset at cycle 26860 inside a controller
+  quiesce, its read #322 of line 0x507 granted after the wake; camera-soc seed 1004, port 4).
+  The AXI port unit page ("Port reset", steps 3 and 4) has the core drained before the port
+  leaves its hold, so the monitor now ends a port's drain at the port's first AR or AW
+  handshake after the reset; both seeds pass.
+- Found in the test and fixed: a port reset whose start cycle fell in a traffic gap found the
+  port idle, and a seed whose resets all did so failed "no port reset with transactions open"
+  (doorbell-cam seed 1012, camera-soc seed 1006: every reset inside a gap). The event now waits
+  until its port has a transaction open outside a gap (at most 8,000 cycles).
 
 Planted faults of the soak (copies, ``dv/run.py --replace``, doorbell-cam, seeds 721 and 722):
 

@@ -33,7 +33,7 @@ import collections
 import os
 
 import cocotb
-from cocotb.triggers import Edge
+from cocotb.triggers import Edge, RisingEdge
 from pyuvm import uvm_component
 
 REC_RD_VALID = 0
@@ -72,6 +72,9 @@ class FlGrantMonitor(uvm_component):
         self.alt = {}                # port -> the other reading of an ambiguous read grant
         self.n_alt = 0               # read grants matched again from the other reading
         self.task = None
+        self.dut = None
+        self.reset_gen = collections.Counter()   # port -> port resets seen (stale watchers end)
+        self.n_hold_ends = 0         # drains ended by the first AR or AW handshake after a reset
         self.armed = False           # off until the base test has finished a system reset
         self.trace = bool(os.environ.get("FL_TRACE_GRANTS"))  # debug aid: log every grant
 
@@ -121,8 +124,9 @@ class FlGrantMonitor(uvm_component):
         drained bursts of different IDs may complete in any order (an urgent read overtaking an
         older read of another ID), while a drained burst granted ahead of an older drained
         burst of its own ID is an error. A write so granted is written to DRAM and goes to the
-        reference model. The first grant of a burst issued after the reset ends the drain; a
-        grant matching neither is an error."""
+        reference model. The first grant of a burst issued after the reset ends the drain, and
+        so does the port's first AR or AW handshake after the reset (_watch_hold); a grant
+        matching neither is an error."""
         for k in "RW":
             drain = self.drain[(port, k)]
             left_over = [e for q in self.pend[(port, k)].values() for e in q]
@@ -130,6 +134,44 @@ class FlGrantMonitor(uvm_component):
                 b.pieces_lost = [pc[0] for pc in left]
                 drain.append([b, left])
             self.pend[(port, k)].clear()
+        self.alt.pop(port, None)
+        self.reset_gen[port] += 1
+        if self.dut is not None:
+            cocotb.start_soon(self._watch_hold(port, self.reset_gen[port]))
+
+    async def _watch_hold(self, port, gen):
+        """End of the drain of a port reset at the port's first AR or AW handshake after it.
+        doc/units/axi_port.rst, "Port reset": the core raises its acknowledge only once drained
+        (no read burst of the port open in the core, nothing in the split or the offer
+        register, step 3), and the port leaves its hold (ARREADY and AWREADY low) only after
+        the acknowledge has come and gone (step 4). So every grant of the drained work is
+        recorded before a request of the port can be accepted again, and no grant after that
+        handshake is the drain's. Without this, a burst issued after the reset with the ARID
+        and line of a drained burst that the core had dropped (a FIXED burst of 16 pieces of
+        one line, after a controller quiesce that kept the port in its hold) had its grants
+        taken as the drained burst's, and its R data had no grant."""
+        d = self.dut
+        clk = getattr(d, f"s_axi_p{port}_aclk")
+        pairs = [(getattr(d, f"s_axi_p{port}_{c}valid"), getattr(d, f"s_axi_p{port}_{c}ready"))
+                 for c in ("ar", "aw")]
+        while True:
+            await RisingEdge(clk)
+            if self.reset_gen[port] != gen:
+                return
+            try:
+                seen = any(int(v.value) and int(r.value) for v, r in pairs)
+            except ValueError:
+                continue
+            if seen:
+                self.hold_ended(port)
+                return
+
+    def hold_ended(self, port):
+        """The port accepted a request after its reset: its drain is over (_watch_hold)."""
+        if any(self.drain[(port, k)] for k in "RW"):
+            self.n_hold_ends += 1
+        for k in "RW":
+            self.drain[(port, k)].clear()
         self.alt.pop(port, None)
 
     def system_reset(self):
@@ -402,8 +444,9 @@ class FlGrantMonitor(uvm_component):
         self.logger.info("grant monitor: %d read and %d write grants of the ports matched, %d "
                          "maintenance writes, %d empty write pieces skipped, %d grants of a "
                          "burst younger than a waiting burst of another ID, %d ambiguous drain "
-                         "grants matched again", self.n_rd, self.n_wr, self.n_maint,
-                         self.n_empty_skipped, self.n_overtakes, self.n_alt)
+                         "grants matched again, %d drains ended at the port's first handshake "
+                         "after its reset", self.n_rd, self.n_wr, self.n_maint,
+                         self.n_empty_skipped, self.n_overtakes, self.n_alt, self.n_hold_ends)
 
     def outstanding(self):
         return sum(len(q) for qs in self.pend.values() for q in qs.values())

@@ -9,7 +9,7 @@ Cases: bursts of two IDs left at a port reset, their drained grants interleaved 
 (an urgent read overtaking an older read of another ID, as the AXI4 port's urgent walk does):
 no error; two drained bursts of one ID granted younger first: an error; the same two cases for
 write bursts (a write grant carries no AWID); the first grant of a burst issued after the reset
-ends the drain."""
+ends the drain; the port's first request accepted after the reset ends it too."""
 
 import os
 import sys
@@ -164,3 +164,19 @@ def test_other_port_unaffected():
     t.grant("R", 1, 0x501, 1)
     t.grant("R", 0, 0x100, 1)
     assert t.sb.errors == []
+
+
+def test_read_drain_ends_at_hold_end():
+    """A drained burst that the core had dropped and a burst issued after the reset with its
+    ARID and line: once the port has accepted a request after the reset (its hold is over, so
+    the core side is drained: AXI port unit page, "Port reset", steps 3 and 4), a grant of that
+    line is the new burst's, not the drained one's."""
+    t = Bench()
+    old = t.burst("R", 0, 1, 0x100, 1)
+    t.mon.port_reset(0)
+    new = t.burst("R", 0, 1, 0x100, 1)
+    t.mon.hold_ended(0)
+    t.grant("R", 0, 0x100, 1)
+    assert t.sb.errors == []
+    assert all(k is not None for k in new.beat_key)
+    assert all(k is None for k in old.beat_key)
