@@ -155,8 +155,12 @@ mode-register list after a self-refresh exit). A power-down entry needs no maint
 ZQCS). A self-refresh entry needs none of the maintenance that must come before it
 (``fl_refresh`` sre_block: the extra refresh after the last exit, a ZQCS, or a refresh at the
 postponement limit); refreshes owed below the limit go into self-refresh with the rank, frozen,
-and are paid after the exit (``doc/units/refresh.rst`` rule 2). So a rank gets at least one
-REF between a self-refresh exit and the next entry (JESD79-4 "Self-Refresh Operation"). While a
+and are paid after the exit (``doc/units/refresh.rst`` rule 2). No entry of either kind is
+made in the first cycle back in ACTIVE after an SRX: ``fl_refresh`` sees the exit a cycle late,
+so its sre_block and maint_due for the extra refresh and the ZQCS rise only in the second.
+So a rank gets at least one REF between a self-refresh exit and the next entry (JESD79-4
+"Self-Refresh Operation"). The ZQCS owed goes before an unforced REF (scheduler unit page), so
+a quiesce soon after a wake does not wait for the owed refreshes below the limit. While a
 rank's SRE is requested (sre_pend, to ``fl_refresh``) no idle-slot refresh of it starts; one
 already started (PREA or REF under way) completes first. Power-down is left (PDX) for queued
 work, a wake demand, owed maintenance, or on the way to self-refresh. A due refresh or ZQ

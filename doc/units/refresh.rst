@@ -261,8 +261,8 @@ JESD79-4, "Fine Granularity Refresh Mode": in the fixed 2x and 4x modes (MR3 A[8
   the new interval expires in the next cycles.
 - REF.zq_interval counts REF commands of the active mode: in 2x a ZQCS after half the time.
   A ZQCS owed is owed once: REFs that complete a further zq_interval before it is issued (REFs
-  back to back, which go before the ZQCS) do not add a second one, so with short intervals
-  there can be fewer than REFs / zq_interval ZQCS.
+  at the limit, which go before the ZQCS; an unforced REF waits for it) do not add a second
+  one, so with short intervals there can be fewer than REFs / zq_interval ZQCS.
 - Refresh groups. JESD79-4 "Fine Granularity Refresh Mode", "Changing Refresh Rate": in the
   fixed 2x mode an even number of REF2x, in the fixed 4x mode a multiple of four REF4x, must be
   issued since the last change of the refresh rate by MRS before the rate may be changed again

@@ -366,8 +366,10 @@ a self-refresh exit) while no urgent read of the rank is queued, except while th
 prepares or does a refresh and the rank has work queued (stagger, ``doc/units/refresh.rst`` rule
 8), and at once with ref_force; ZQ calibration starts with zq_req; a power-down or self-refresh
 entry with its request. From then on the rank is held (no new queue commands, one cycle after
-the decision), PREA is issued once every bank of the rank allows a PRE, then REF (before ZQCS)
-or the power command. SRX and PDX issue when ``fl_bank`` allows the exit. Init commands (MRS,
+the decision), PREA is issued once every bank of the rank allows a PRE, then REF or ZQCS (a
+ZQCS owed before an unforced REF: the ZQCS holds back a self-refresh entry, an owed refresh
+below the limit does not, ``doc/units/refresh.rst`` rule 2; a REF at the limit first) or the
+power command. SRX and PDX issue when ``fl_bank`` allows the exit. Init commands (MRS,
 ZQCL, PREA, REF) are taken only before init_done; nothing else is issued before it. upd_block
 stops every new command.
 

@@ -65,7 +65,12 @@ module fl_power_rank (
 
     wire pd_due = cfg_pd_en && (idle_reg >= {8'd0, cfg_pd_idle});
     wire sr_due = sr_force || (cfg_sr_en && idle_reg >= cfg_sr_idle);
-    wire entry_ok = enable && !pending && !wake && !hold_awake;
+    // sr_exit_reg: the first cycle back in R_ACTIVE after an SRX. fl_refresh sees the exit
+    // a cycle late (its sr_exit is this rank's in_sr falling), so its sre_block and maint_due
+    // (the extra REF and the ZQCS now owed) rise only in the second cycle; no entry is made in
+    // the first (JESD79-4 "Self-Refresh Operation": a REF between an exit and the next entry).
+    reg  sr_exit_reg;
+    wire entry_ok = enable && !pending && !wake && !hold_awake && !sr_exit_reg;
     wire pd_ok = entry_ok && !maint_due;
     wire sr_ok = entry_ok && !sre_block;
 
@@ -139,9 +144,11 @@ module fl_power_rank (
 
     always @(posedge clk) begin
         if (rst) begin
-            state_reg <= R_ACTIVE;
+            state_reg   <= R_ACTIVE;
+            sr_exit_reg <= 1'b0;
         end else begin
-            state_reg <= state_next;
+            state_reg   <= state_next;
+            sr_exit_reg <= (state_reg == R_SR_EXIT) && req_done;
         end
     end
 

@@ -9,8 +9,8 @@
 // request. While one of them is under way the rank is held: no new ACT, PRE or column command
 // of the queues (rank_hold, registered; for urgent reads rank_hold_urgent, for a refresh or ZQ
 // hold only once a window after its start is over and no urgent read of the rank is queued, or
-// a bound later), then PREA once every bank of the rank allows a PRE, then REF (before ZQCS)
-// when fl_bank allows it.
+// a bound later), then PREA once every bank of the rank allows a PRE, then REF or ZQCS (a ZQCS
+// owed before an unforced REF) when fl_bank allows it.
 // pwr_req_* and init_cmd_* (before init_done) are offered as they come, once fl_bank's rank
 // flag allows them.
 // Latency: inputs of cycle t, candidates registered at the end of t for the second stage in
@@ -153,8 +153,14 @@ module fl_sched_maint #(
                 ((cnt >= URG_WIN_C) && !rank_urgent[r]);
             wire urg_wait = rank_urgent[r] && !urg_lock;
             wire close = (ref_go || zq_go || pwr_go) && any_open && all_pre && !urg_wait;
-            wire do_ref = ref_go && !any_open && rank_ref_ok[r] && !urg_wait;
-            wire do_zq = zq_go && !ref_go && !any_open && rank_zq_ok[r] && !urg_wait;
+            // A ZQCS owed goes before an unforced REF: it holds back a self-refresh entry
+            // (sre_block) and an idle-slot REF does not (refresh unit page, rule 2); behind the
+            // REFs, every owed refresh would be paid (one tRFC each) before the entry. A REF
+            // at the limit goes first.
+            wire do_ref = ref_go && !any_open && rank_ref_ok[r] && !urg_wait &&
+                (ref_force[r] || !zq_go);
+            wire do_zq = zq_go && !(ref_go && ref_force[r]) && !any_open && rank_zq_ok[r] &&
+                !urg_wait;
 
             assign ref_busy_next[r] = ref_req[r] && !bus_ref && (ref_busy_reg[r] || ref_go);
             if (r == 0) begin : g_start0
