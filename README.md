@@ -307,13 +307,20 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
 
 Built but not landed, not built, or limits found:
 
-- State soak seeds 721 and 722 (doorbell-cam) pass since the scrubber's quiesce hold; their
-  earlier failures (R data of a piece the grant monitor did not see granted after a port
-  reset inside a controller quiesce; an SRX 576 nCK after a REF under a newly applied set
-  with a tRFC of 600 nCK) were not localized, and neither case has a directed test. The
-  device model judged that REF by the newly applied set's tRFC, which JESD79-4 ("Refresh
-  Command", "Self-Refresh Operation") may not require; whether the controller must wait
-  the new tRFC there is not decided.
+- Seed sweep (`dv/run.py -t test_state_soak --seed N`, not part of `make test`): on the RTL
+  before the two mends of the self-refresh entry below, doorbell-cam seeds 1001 to 1200 and
+  camera-soc 1001 to 1020 were run; doorbell-cam 1008, 1018 and 1199 fail in the device model
+  with an SRX 576 nCK after a REF under a newly applied timing set whose tRFC is 600 nCK (the
+  REF waited the old set's 560 before the SRE; the apply takes effect at that SRE). JESD79-4
+  ("Refresh Command", "Self-Refresh Operation") does not say which set's tRFC binds there, and
+  the model accepts the SRE at the old one, so the case is not decided (the earlier doorbell-cam
+  722 failure was this case). The sweep also found the grant monitor taking a burst issued
+  after a port reset for a drained one (mended in the testbench; likely the earlier 721
+  failure, not confirmed on that seed's old schedule) and two RTL defects, mended: an SRE in
+  the first cycle after an SRX with no REF between them (camera-soc 1006), and a ZQCS owed
+  after an exit waiting behind the owed refreshes below the limit, so a quiesce soon after a
+  wake was denied (camera-soc `test_rready_hold_lp` seeds 2001, 2002). The sweep was not
+  repeated on the mended RTL beyond those seeds.
 - Built and not landed: clock gates of the interrupt block and the Q-channel state machines,
   the DFI datapath reading write data from the write buffer just in time for the write latency
   (line indexes instead of a 6-line FIFO of encoded lines: `fl_dfi_wr` 2,822 to 714 flop bits
