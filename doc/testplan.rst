@@ -599,6 +599,66 @@ once CTRL.scrub_en is set); no reload under the hold after the first grant fails
 read after the reset (the bring-up write), and loaded at once only after the first grant fails the
 change 100 to 300 (gap 318, expected 102).
 
+Cases of a self-refresh exit followed at once by an entry decision or a quiesce (JESD79-4
+"Self-Refresh Operation"; refresh unit page, rules 2 to 4 and 9; power manager unit page,
+"Q-channel" and "Rank low-power states"; AXI port unit page, "Stop and idle"). Both
+configurations, bound checkers on, no traffic during the cases.
+
+======================== ==========================================================================
+Test                     Feature
+======================== ==========================================================================
+test_srx_sre_race        CTRL.sr_en; 103 iterations, k from -10 to 92: a controller quiesce with
+                         PWR1.sr_idle = 560 + k and CTRL.sw_sr_req written while stopped, QREQn
+                         rising at a fixed APB clock phase (the wake restarts the idle count, the
+                         ranks leave self-refresh and go back by sw_sr_req after their extra REF
+                         and ZQCS), sw_sr_req cleared 560 cycles after QREQn rose: the ranks
+                         leave self-refresh while the count runs on, so for one k the count
+                         reaches sr_idle in a rank's first active cycle after its SRX (range
+                         from the measured SRX delay and wake, required inside the sweep with 60
+                         values above it, and the sweep starting where the ranks stay in
+                         self-refresh). Checked: no SRE of a rank without a REF since its SRX
+                         (device model and the test's own pass over the command record), every
+                         exit back in self-refresh within the maintenance (tXS, two tRFC, tZQCS
+                         and 60 cycles; figure srx_sre_at_once). A quiesce's wake cannot race
+                         the count: its wake demand restarts the count through the first active
+                         cycle (a diagnostic sweep of sr_idle 1 to 132 over the wake alone
+                         passed on the RTL before the first-cycle rule)
+test_quiesce_zq_owed     REF.postpone_max 8, tREFI 1600 nCK, FIXED-read row hits on every port
+                         until REF_STATUS shows 3 owed for every rank; quiesce 1 at the last
+                         response (2 to 6 owed carried in, required), PWR0.q_timeout then 400;
+                         exit 1 and quiesce 2 requested 16 cycles after QACCEPTn rises (within
+                         tXS: the extra REF and the exit's ZQCS not yet issued). Accepted, no
+                         QDENY, within tXS + tRP + tRFC + tZQCS + the entry and the DFI
+                         low-power handshake + 24 (369 cycles, 371 with two ranks; three tRFC
+                         420); one REF and one ZQCS per rank between the SRX and the SRE;
+                         REF_STATUS in quiesce 2 the count of quiesce 1 or one more; after exit 2
+                         the owed refreshes paid back to back (REF_STATUS at most 1 after the
+                         idle tail, a REF per owed one and the extra one), device model
+                         deadlines (figures quiesce2_accept_cycles, quiesce2_bound)
+test_qch_rerequest       no traffic; a controller quiesce, then for every gap g from 0 to 23 core
+                         cycles: QREQn rises and falls again g cycles after QACCEPTn is high
+                         (port_stop low for a few cycles only): accepted within PWR0.q_timeout
+                         (1,000), no QDENY, every rank in self-refresh; after a denial a quiesce
+                         from a settled Q_RUN first (known failure: gap 0 denied)
+======================== ==========================================================================
+
+Planted faults of these cases (copies, ``dv/run.py --replace``, doorbell-cam): ``fl_power_rank``
+with the first-cycle rule after an SRX kept only for a forced entry (software request,
+quiesce, frequency change), so an automatic entry by sr_idle may go in that cycle: fails
+``test_srx_sre_race`` at k 5 (sr_idle 565: an SRE 144 cycles after the SRX with no REF, device
+model; with the device model's stop on a violation turned off, a diagnostic run, k 5 to 12 fail,
+the race window, each also reported by the test's own pass over the command record; at
+camera-soc k 4 to 11 for rank 0 and 4 to 12 for rank 1), while
+test_sr_refresh_debt, test_power, test_perf_wake and test_qch_autosr pass on it;
+``fl_refresh`` whose ZQCS after an exit waits until no refresh is owed (the idle-slot REFs,
+requested while no entry is, then go first and the ZQCS holds the entry): fails
+``test_quiesce_zq_owed`` (QDENY 405 cycles after QREQn fell, two REFs and no ZQCS by then),
+while test_rready_hold_lp, test_sr_refresh_debt, test_qch_autosr and test_qchannel pass on it.
+The RTL before the first-cycle rule and the ZQCS order (``fl_power_rank``, ``fl_sched_maint``)
+fails both: ``test_srx_sre_race`` at k 5 (doorbell-cam) and 4 (camera-soc), the same device
+model message; ``test_quiesce_zq_owed`` with QDENY at 405 cycles and REFs at 145 and 286 cycles
+after the SRX, no ZQCS.
+
 Cases of the clock-gate enables of the register file and the power manager (register file unit
 page and power manager page, "Clock gating"): each case depends on a term of a gate enable that
 no other test needs. Both configurations, bound checkers on, cycle and progress watchdogs.

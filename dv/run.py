@@ -180,6 +180,14 @@ TESTS = [
     # the aging floor of every port's share, the ports of one class served alike (camera-soc:
     # doorbell-cam has one AxQOS-0 port beside the high one).
     ("test_arb_qos_fair", 741, ["camera-soc"]),
+    # Self-refresh exit and entry: the automatic idle count reaching PWR1.sr_idle in the first
+    # cycle back in ACTIVE after an SRX (swept; the extra REF before the next SRE), and a
+    # controller quiesce soon after an exit with refreshes owed and the exit's ZQCS not yet
+    # issued (accepted after the extra REF and the ZQCS only, the owed refreshes paid later).
+    ("test_srx_sre_race", 781, CONFIGS),
+    ("test_quiesce_zq_owed", 791, CONFIGS),
+    # A controller quiesce requested again 0 to 23 cycles after the wake of the last one.
+    ("test_qch_rerequest", 801, CONFIGS),
 ]
 # Tests too long for the per-landing suite, run by make test-long (not by .ci/run): the power
 # manager's idle counters saturated (2^24 idle cycles in self-refresh, about 31 minutes at
@@ -207,6 +215,16 @@ KNOWN_FAIL = {
          "8-entry write queue's drains) with 36 to 43 nCK per turnaround, 29 % of column "
          "commands needing an ACT",
          r"FlTestFailure: DMA copy: data-bus utilization below the floor 0\.25"),
+    ("test_qch_rerequest", "doorbell-cam"):
+        ("a controller quiesce requested in the cycle QACCEPTn rises after the last one's wake "
+         "is denied at PWR0.q_timeout with nothing outstanding: port_stop is low for about "
+         "three cycles, and a port whose old stop acknowledge has not fallen by the time "
+         "port_stop rises again never trusts the new stop (fl_axi_port stop_armed), so it "
+         "never reports idle under it",
+         r"FlTestFailure: \d+ of \d+ quiesce requests with nothing outstanding denied"),
+    ("test_qch_rerequest", "camera-soc"):
+        ("the same as at doorbell-cam",
+         r"FlTestFailure: \d+ of \d+ quiesce requests with nothing outstanding denied"),
     ("test_bandwidth", "camera-soc"):
         ("four streams in the same four banks: the read queue holds about 3.5 lines of a stream "
          "per bank when its row opens, and tRC per row visit bounds read utilization near 0.65",

@@ -304,6 +304,16 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
   before its next line is queued). Before the scheduler bounded its row-hit protection the
   copy ran at 0.85 bytes per cycle (reads waiting about 2,000 cycles for a row held open by
   write hits).
+- `test_qch_rerequest` (both configurations): a controller quiesce requested again in the
+  cycle QACCEPTn rises after the wake of the last one (AMBA Q-Channel allows it from Q_RUN) is
+  denied at PWR0.q_timeout with nothing outstanding; from 1 to 23 cycles later it is accepted
+  in 295 to 317 cycles. The wake drops port_stop for about three cycles; a port whose old stop
+  acknowledge has not fallen by the time port_stop rises again never re-arms (`fl_axi_port`:
+  stop_armed updates only while port_stop is low), so it never reports idle under the new stop
+  and the drain waits until the time-out (waveform of a diagnostic run: port 1's port_idle low
+  from the second cycle of the new stop until QDENY, port 0's back after four cycles; the AXI
+  port unit page, "Stop and idle", says a new stop is trusted once the old acknowledge has
+  fallen). Not mended.
 
 Built but not landed, not built, or limits found:
 
