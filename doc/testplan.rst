@@ -639,7 +639,7 @@ test_qch_rerequest       no traffic; a controller quiesce, then for every gap g 
                          cycles: QREQn rises and falls again g cycles after QACCEPTn is high
                          (port_stop low for a few cycles only): accepted within PWR0.q_timeout
                          (1,000), no QDENY, every rank in self-refresh; after a denial a quiesce
-                         from a settled Q_RUN first (known failure: gap 0 denied)
+                         from a settled Q_RUN first
 ======================== ==========================================================================
 
 Planted faults of these cases (copies, ``dv/run.py --replace``, doorbell-cam): ``fl_power_rank``
@@ -657,7 +657,10 @@ while test_rready_hold_lp, test_sr_refresh_debt, test_qch_autosr and test_qchann
 The RTL before the first-cycle rule and the ZQCS order (``fl_power_rank``, ``fl_sched_maint``)
 fails both: ``test_srx_sre_race`` at k 5 (doorbell-cam) and 4 (camera-soc), the same device
 model message; ``test_quiesce_zq_owed`` with QDENY at 405 cycles and REFs at 145 and 286 cycles
-after the SRX, no ZQCS.
+after the SRX, no ZQCS. ``test_qch_rerequest`` fails on the RTL before the port's re-arming
+under a new stop (``fl_axi_port`` stop_armed set also when the old acknowledge falls after
+port_stop has risen again): gap 0 denied at PWR0.q_timeout with nothing outstanding, at both
+configurations; it passes since.
 
 Cases of the clock-gate enables of the register file and the power manager (register file unit
 page and power manager page, "Clock gating"): each case depends on a term of a gate enable that

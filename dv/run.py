@@ -215,16 +215,6 @@ KNOWN_FAIL = {
          "8-entry write queue's drains) with 36 to 43 nCK per turnaround, 29 % of column "
          "commands needing an ACT",
          r"FlTestFailure: DMA copy: data-bus utilization below the floor 0\.25"),
-    ("test_qch_rerequest", "doorbell-cam"):
-        ("a controller quiesce requested in the cycle QACCEPTn rises after the last one's wake "
-         "is denied at PWR0.q_timeout with nothing outstanding: port_stop is low for about "
-         "three cycles, and a port whose old stop acknowledge has not fallen by the time "
-         "port_stop rises again never trusts the new stop (fl_axi_port stop_armed), so it "
-         "never reports idle under it",
-         r"FlTestFailure: \d+ of \d+ quiesce requests with nothing outstanding denied"),
-    ("test_qch_rerequest", "camera-soc"):
-        ("the same as at doorbell-cam",
-         r"FlTestFailure: \d+ of \d+ quiesce requests with nothing outstanding denied"),
     ("test_bandwidth", "camera-soc"):
         ("four streams in the same four banks: the read queue holds about 3.5 lines of a stream "
          "per bank when its row opens, and tRC per row visit bounds read utilization near 0.65",

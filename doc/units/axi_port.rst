@@ -331,7 +331,9 @@ piece, line or beat inside the port. While port_stop is high, port_idle is trust
 the port domain has acknowledged the stop (3 synchronizer stages back plus one register, one
 more than the FIFO pointers take), so an AR or AW accepted just before the stop took effect is
 already visible; after port_stop falls a new stop is trusted only once the old acknowledge has
-fallen. A burst whose W data never arrives, or W beats waiting for an AW that the stop holds
+fallen, also when that fall is seen after the new stop has risen (a release shorter than the
+acknowledge's round trip, such as a controller quiesce requested again as soon as QACCEPTn
+rises; the port domain must see the release, as it does at the stated clocks). A burst whose W data never arrives, or W beats waiting for an AW that the stop holds
 back, keep the port busy (the power manager then denies the quiesce at its timeout).
 
 Port reset

@@ -366,7 +366,8 @@ module fl_axi_port #(
     // last accepted word when it is trusted. port_stop gates the output directly: in the first
     // cycle of a stop, a registered idle from the cycle before would be stale. After port_stop
     // falls, a new stop is trusted only once the old acknowledge has fallen (stop_armed_reg),
-    // so a short low pulse of port_stop cannot reuse a stale acknowledge.
+    // so a short low pulse of port_stop cannot reuse a stale acknowledge; a pulse shorter than
+    // the acknowledge's round trip has its fall seen under the new stop, and arms it then.
     // After a core reset the port domain is held (its reset hold, s_rst) until the reset
     // handshake that follows has ended: it has accepted nothing. So from the reset until the
     // flush of that handshake falls (the hold falls only after it) the port is idle, and
@@ -394,6 +395,8 @@ module fl_axi_port #(
         stop_armed_next = stop_armed_reg;
         if (!port_stop) begin
             stop_armed_next = !stop_ack;
+        end else if (!stop_ack) begin
+            stop_armed_next = 1'b1;
         end
     end
 

@@ -304,19 +304,16 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
   before its next line is queued). Before the scheduler bounded its row-hit protection the
   copy ran at 0.85 bytes per cycle (reads waiting about 2,000 cycles for a row held open by
   write hits).
-- `test_qch_rerequest` (both configurations): a controller quiesce requested again in the
-  cycle QACCEPTn rises after the wake of the last one (AMBA Q-Channel allows it from Q_RUN) is
-  denied at PWR0.q_timeout with nothing outstanding; from 1 to 23 cycles later it is accepted
-  in 295 to 317 cycles. The wake drops port_stop for about three cycles; a port whose old stop
-  acknowledge has not fallen by the time port_stop rises again never re-arms (`fl_axi_port`:
-  stop_armed updates only while port_stop is low), so it never reports idle under the new stop
-  and the drain waits until the time-out (waveform of a diagnostic run: port 1's port_idle low
-  from the second cycle of the new stop until QDENY, port 0's back after four cycles; the AXI
-  port unit page, "Stop and idle", says a new stop is trusted once the old acknowledge has
-  fallen). Not mended.
 
 Built but not landed, not built, or limits found:
 
+- Self-refresh entry at the postponement limit: in a diagnostic run of `test_quiesce_zq_owed`
+  at camera-soc (more refreshes owed than the committed test arranges) REF_STATUS read 8 owed
+  for a rank in self-refresh with REF.postpone_max 8, so an interval expired between the
+  rank's SRE decision and its issue, or the entry was made at the limit; the refresh page's
+  rule 2 lists a refresh at the limit as owed before an entry. JESD79-4 ("Refresh Command")
+  allows eight postponed, and the device model's deadline check passed. Not localized; no
+  test holds the case.
 - Seed sweep (`dv/run.py -t test_state_soak --seed N`, not part of `make test`): on the RTL
   before the two mends of the self-refresh entry below, doorbell-cam seeds 1001 to 1200 and
   camera-soc 1001 to 1020 were run; doorbell-cam 1008, 1018 and 1199 fail in the device model
@@ -329,8 +326,11 @@ Built but not landed, not built, or limits found:
   failure, not confirmed on that seed's old schedule) and two RTL defects, mended: an SRE in
   the first cycle after an SRX with no REF between them (camera-soc 1006), and a ZQCS owed
   after an exit waiting behind the owed refreshes below the limit, so a quiesce soon after a
-  wake was denied (camera-soc `test_rready_hold_lp` seeds 2001, 2002). The sweep was not
-  repeated on the mended RTL beyond those seeds.
+  wake was denied (camera-soc `test_rready_hold_lp` seeds 2001, 2002). Repeated on the mended
+  RTL (before the port's stop re-arming below): camera-soc `test_rready_hold_lp` 2001 to 2008,
+  `test_state_soak` 1001 to 1016, `test_random` and `test_reset_traffic` 3001 to 3004,
+  doorbell-cam `test_rready_hold_lp` 2001 to 2008 and `test_state_soak` 1001 to 1060: 99 of
+  100 pass, doorbell-cam 1018 fails in the undecided tRFC case above (1008 passes there).
 - Built and not landed: clock gates of the interrupt block and the Q-channel state machines,
   the DFI datapath reading write data from the write buffer just in time for the write latency
   (line indexes instead of a 6-line FIFO of encoded lines: `fl_dfi_wr` 2,822 to 714 flop bits
