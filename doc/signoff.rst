@@ -372,7 +372,49 @@ the RTL of commit 56b78ac (the sign-off scripts changed after it, the RTL did no
    about 6 hours at the load of that run. Placement of 600,000 cells needs about 18 GB, which
    does not fit beside the two layout runs on this 23 GB machine. Not started.
 
-``make pnr`` on the RTL of this tree (doorbell-cam, the budgets and constraints of this tree, NUM_CORES=2)
+``make pnr`` on the RTL of this tree (doorbell-cam, the budgets and constraints of this tree, NUM_CORES=1 to 3)
+   Fifth attempt, after the ROB's forward credit became a compare of the forward FIFO's level
+   (``fl_rob``; ``make -C syn budgets`` regenerated: ``fl_wbuf`` fwd_credit, ``fl_rdq``
+   fwd_req_ready and ``fl_arb_admit`` rdq_rel_fwd loosened, the other budget figures
+   unchanged), the first-cycle rule after an SRX (``fl_power``), the ZQCS before an unforced
+   REF (``fl_sched``) and the port's stop re-arming (``fl_axi_port``). Unit runs side by side
+   from copies of the tree, up to five at once; a run whose detailed routing would have
+   outgrown the machine's 23 GB beside the others was stopped and, where noted, restarted
+   from its global route. Routed and passing:
+
+   ================================ ======= ======= ========== ========== ======== ======== ====
+   Unit                             cells   flops   setup WC   setup BC   hold WC  hold BC  min
+   ================================ ======= ======= ========== ========== ======== ======== ====
+   fl_regs                          35,761  5,576   +616.8     +868.8     +62.0    +10.3    234
+   fl_dfi                           30,347  5,034   +469.6     +623.0     +44.9    +0.03    154
+   fl_axi_port (one of two ports)   23,368  4,455   +299.1     +753.5     +45.5    +3.6     129
+   fl_rob                           17,164  2,971   +498.2     +944.4     +41.7    +23.2    108
+   fl_sched                         18,625  798     +358.5     +899.3     +52.6    +3.2     138
+   fl_power                         1,354   220     +545.9     +804.7     +32.8    +13.8    25
+   fl_arb_admit                     465     31      +442.7     +544.7     +97.1    +27.2    11
+   fl_rdq                           2,798   387     +284.5     +456.5     +71.3    +13.7    43
+   ================================ ======= ======= ========== ========== ======== ======== ====
+
+   ``fl_dfi``'s worst hold at BC is +0.03 ps (``dfi_wrdata[134]``, a registered output held
+   for the chip-pin minimum). ``fl_rob``'s worst setup path is now ``rd_rob_idx[3]`` to the
+   response line register (+498.2 at WC; the fourth attempt's -67.4 to ``fwd_credit`` is
+   gone: ``fwd_credit`` starts at the level register, +944.4 at BC). ``fl_rob`` was restarted
+   from its global route once, ``fl_regs`` from its global route after its first detailed
+   route was stopped for memory (its flow minutes count both); its worst setup path is the
+   active timing set's register to ``cfg_timing`` at WC (+616.8), and its APB-domain paths,
+   timed against the 10,000 ps APB clock, have more than +2,300.
+   ``fl_axi_port`` was restarted from its global route once (its flow minutes count the
+   second run from there).
+   ``fl_wbuf`` (60,529 cells, 9,764 flops): synthesis, floorplan, placement, clock tree and
+   global route done (the flow's estimate after global route: no negative setup slack, worst
+   +255.0); detailed routing stopped for memory twice (at 1.0 and 5.6 GB, with ``fl_regs`` at
+   12 GB beside it) and not finished, so it has no routed result. The other units' passing
+   layouts are those of the fourth attempt and earlier (their RTL, budget figures and
+   constraints are this tree's: ``fl_init``, ``fl_arb``, ``fl_arb_bw``, ``fl_scrub``, whose
+   source changed in comments only, the two address mappers, ``fl_wrq``, ``fl_bank``,
+   ``fl_refresh``). The target fails (``fl_wbuf``).
+
+``make pnr`` on the RTL of commit ac65c25 (doorbell-cam, that commit's budgets and constraints, NUM_CORES=2)
    Fourth attempt, after the scrubber's quiesce hold (``fl_scrub``, ``fl_power``), the
    arbiter's pointer per class (``fl_arb``) and the chip-pin constraints (section
    "Constraints"). Unit runs side by side from copies of the tree, up to seven at once on 8
@@ -550,8 +592,23 @@ restarted after ``make -C syn budgets``)
    after 3.5 hours (13:12 to 16:43 UTC, stopped then), so the scheduler at camera-soc has no
    timing after placement.
 
+``make gls NUM_CORES=3`` on the RTL of this tree (commit 905c515)
+   FAIL, run from a clone of that commit. ``make netlist`` completed; ``dv/gls/run_gls.py``
+   on it: after the system reset 2 of the 67 control outputs are X (``s_qactive`` of both
+   ports, ``qactive``), and the write and read stop on an X at an AXI handshake (2,790 ns).
+   Probes of the same run (a copy of the harness, not committed): in port 0 the core-side
+   state is X after the reset (``flush_ack`` of the port reset handshake, the read half's
+   outstanding count and beat count, ``idle_reg``), its stop flags known (``stop_armed_reg``
+   1, ``stop_seen_reg`` 0, ``rst_quiet_reg`` 1). ``dv/gls/run_gls.py --rtl`` (the same RTL in
+   Icarus from X): PASS, every control output known.
+   Bisecting runs of ``make gls NUM_CORES=1`` from clones of this tree: with ``rtl/`` of
+   commit b780a90, PASS (0 of 67 unknown after reset); with ``rtl/axi_port/fl_axi_port.v``
+   of commit 710f310 (no stop re-arming), FAIL as above. The cause lies in the other changes
+   since b780a90 (the ROB's forward credit, ``fl_power_rank``'s first-cycle rule after an
+   SRX, ``fl_sched_maint``'s ZQCS order) and was not localized further.
+
 ``make gls NUM_CORES=2`` on the RTL of commit b780a90 (the scrubber's quiesce hold and the
-arbiter's pointer per class; the RTL of this tree)
+arbiter's pointer per class)
    PASS, run from a clone of that commit. ``make netlist``: 237,579 cells, 36,836 flops (all
    DFFHQx4), 16 ICG cells, four fakeregfile_64x64 (the ROB line RAM), 33,107.5 um2.
    ``dv/gls/run_gls.py`` on that netlist: after the system reset 0 of the 67 control outputs

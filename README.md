@@ -194,7 +194,7 @@ the verification figures.
 | Random 64-byte traffic, 2 reads per write: adaptive >= 1.08 x in-order data-bus utilization | 0.704 vs 0.276 (2.55 x); row-hit-first without history tables 0.666 | `test_perf_adaptive` | met |
 | Idle row-hit read, AR to first R excluding the crossing: <= 14 + read latency (7) = 21 | 19 (24 with both crossings); doorbell-cam 19 | `test_latency` | met |
 | Urgent display reads, five ports saturating: worst case <= 160 | 1x refresh mode: 171.2 (ARURGENT sideband), 143.2 (port marked urgent); 100.0 / 91.2 without a refresh in the window; background utilization 0.62 / 0.59 | `test_perf_urgent` | missed in 1x mode (known issue: a display AR just after a REF start) |
-| same, fixed 2x and 4x refresh modes (tRFC2 260 ns, tRFC4 160 ns), a display read timed 1 to 4 cycles after each REF besides the random stream | 2x: 148.0 (sideband), 150.4 (port marked urgent); 4x: 124.0, 95.2; 87.2 / 77.6 / 84.8 / 77.6 without a refresh; background utilization 0.60 / 0.63 / 0.61 / 0.62 | `test_perf_urgent_fgr` | met (also at seeds 612 to 616, `--seed`, `doc/units/refresh.rst`) |
+| same, fixed 2x and 4x refresh modes (tRFC2 260 ns, tRFC4 160 ns), a display read timed 1 to 4 cycles after each REF besides the random stream | 2x: 148.0 (sideband), 150.4 (port marked urgent); 4x: 127.2, 120.0; 87.2 / 77.6 / 84.0 / 80.0 without a refresh; background utilization 0.60 / 0.63 / 0.61 / 0.62 | `test_perf_urgent_fgr` | met (also at seeds 612 to 616, `--seed`, `doc/units/refresh.rst`) |
 | Q-channel wake from self-refresh to the first command: <= tXS + 16 = 160 | 156 (doorbell-cam 156) | `test_perf_wake` | met |
 | (write buffer) forward-hit read, AR FIFO to R FIFO: <= 12 (read budget with the buffer's forward latency) | 11 (camera-soc) | `test_wbuf_perf` | met |
 
@@ -228,20 +228,20 @@ by write-queue hits below the drain watermark. Reads alone on one doorbell-cam p
 6.6 bytes per cycle, near the port's ROB cap of 8 lines over the read latency, which bounds the
 copy's read half.
 
-Verification figures (from the `.ci/run` of commit ac65c25, this tree's RTL and tests, in a
-fresh clone of main with an empty HOME on this 8-core machine, 20:07 to 20:58 UTC on
-2026-12-20, beside two layout runs; it PASSED; later commits change documents and the
-suite's start order, `dv/sim_seconds.tsv`, only):
+Verification figures (from the `.ci/run` of commit 905c515, this tree's RTL and tests, in a
+fresh clone of main with an empty HOME on this 8-core machine, 03:40 to 04:36 UTC on
+2026-12-21, beside two to three layout runs; it PASSED; later commits change documents and
+the suite's start order, `dv/sim_seconds.tsv`, only):
 
 | Figure | Value | Make target |
 |---|---|---|
-| Top-level suite, both configurations | 195 simulations: 192 passed, 0 failed, 3 known failures; 72 model unit tests passed (35.3 min) | `make test` |
+| Top-level suite, both configurations | 203 simulations: 200 passed, 0 failed, 3 known failures; 73 model unit tests passed (41.4 min) | `make test` |
 | Write buffer unit testbench (pyuvm) | 10 of 10 (5 per configuration) | `make test` |
-| RTL line / branch / toggle coverage, both configurations merged | 99.3 % (1,965 of 1,979) / 98.7 % (1,326 of 1,344) / 96.7 % (288,988 of 298,902; no target) | `make coverage` |
+| RTL line / branch / toggle coverage, both configurations merged | 99.3 % (1,967 of 1,981) / 98.7 % (1,326 of 1,344) / 96.7 % (289,031 of 298,904; no target) | `make coverage` |
 | Test plan cover points | 104 of 104 bins hit (`fl.refresh.postponed` 0 to 8 included) | `make coverage` |
-| Formal proofs (arbiters and the per-class round robin, FIFOs, credit counter, ROB free list, Q-channel state machine, read admission) | 46 tasks, all complete proofs (460 s, two at a time beside the suite) | `make formal` |
-| Mutation check (30 one-line faults in copies, deliberate test bugs; drawn on commit cdd7e85, a row in every unit folder; m17 moved to the line that now holds its function) | 29 killed, 1 waived (m06), no open survivor; 883 s, three copies at a time beside the suite | `make mutants` |
-| `.ci/run` (lint, elab, test, coverage, formal, mutants) | PASSED, 51 min (beside two layout runs) | `.ci/run` |
+| Formal proofs (arbiters and the per-class round robin, FIFOs, credit counter, ROB free list, Q-channel state machine, read admission) | 46 tasks, all complete proofs (1,220 s, two at a time beside the suite) | `make formal` |
+| Mutation check (30 one-line faults in copies, deliberate test bugs; drawn on commit cdd7e85, a row in every unit folder; m17 moved to the line that now holds its function) | 29 killed, 1 waived (m06), no open survivor; 838 s, three copies at a time beside the suite | `make mutants` |
+| `.ci/run` (lint, elab, test, coverage, formal, mutants) | PASSED, 55.8 min (beside layout runs) | `.ci/run` |
 
 What the coverage figures count (`make coverage`, from the data of `make test`, RTL files only,
 points of one source position merged over instances and configurations): line, Verilator's line
@@ -257,14 +257,13 @@ pair run side by side on the same loaded machine from builds with and without
 camera-soc.
 
 Synthesis and layout (`doc/signoff.rst` has the details and what each run used): `make pnr`
-fails: 14 of the 18 doorbell-cam units have a passing layout of this tree with its
-constraints (every net routed, no router DRC violation, setup and hold met at WC and BC),
-`fl_rob` misses setup at WC by 67.4 ps, `fl_dfi` and `fl_regs` were not finished and `fl_wbuf`
-(60,529 cells) was not run (known issues). `make synth` was not run. `make gls` passes on
-this tree's doorbell-cam netlist (237,579 cells, four fakeregfile_64x64 for the ROB line RAM,
-simulated with the gate-level macro models of `dv/gls/`): 0 of 67 control outputs unknown
-after reset; bring-up, a write and read, and eight lines read back through the ROB line RAM
-checked against the reference model. Clock gating, `make -C syn clock-gating`:
+fails: 17 of the 18 doorbell-cam units have a passing layout of this tree with its
+constraints (every net routed, no router DRC violation, setup and hold met at WC and BC);
+`fl_wbuf` (60,529 cells) has no routed result (known issues). `make synth` was not run.
+`make gls` fails on this tree's doorbell-cam netlist (known issues): started from X in
+Icarus, 2 of 67 control outputs (`s_qactive`, `qactive`) are unknown after reset; it passed on
+the netlist of commit b780a90 (`doc/signoff.rst`).
+Clock gating, `make -C syn clock-gating`:
 91.8 % of camera-soc's flop bits and 91.5 % of doorbell-cam's behind a gate. Line storage,
 flops or macros chosen per array by area (`doc/signoff.rst`, "RAM macros and area").
 
@@ -307,6 +306,19 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
 
 Built but not landed, not built, or limits found:
 
+- `make gls` fails on this tree's netlist (commit 905c515): after the system reset `s_qactive`
+  and `qactive` are X (2 of the 67 control outputs), and the test then stops on an X at an AXI
+  handshake. Probes of the gate-level run: the port's core-side state is X after the reset
+  (the port reset handshake's `flush_ack`, the read half's outstanding count and beat count,
+  so `idle_reg` and `port_idle`), while its stop flags are known. The same RTL started from X
+  in Icarus (`dv/gls/run_gls.py --rtl`) leaves reset with every control output known, so the X
+  is the netlist's (a pessimistic X; not localized: the port's core-side state is also reset
+  by its reset handshake's acknowledge, a loop in which an X would persist), and `make gls`
+  passed on the netlist of b780a90.
+  Two bisecting runs of `make gls`: a clone of this tree with `rtl/` of b780a90 passes
+  again (0 unknown, so the flow and harness are not the cause); this tree with the port's
+  stop re-arming taken out fails the same way, so the cause is among the ROB credit, the
+  first-cycle rule after an SRX and the ZQCS order; not localized further, not mended.
 - Self-refresh entry at the postponement limit: in a diagnostic run of `test_quiesce_zq_owed`
   at camera-soc (more refreshes owed than the committed test arranges) REF_STATUS read 8 owed
   for a rank in self-refresh with REF.postpone_max 8, so an interval expired between the
@@ -334,15 +346,17 @@ Built but not landed, not built, or limits found:
 - Built and not landed: clock gates of the interrupt block and the Q-channel state machines,
   the DFI datapath reading write data from the write buffer just in time for the write latency
   (line indexes instead of a 6-line FIFO of encoded lines: `fl_dfi_wr` 2,822 to 714 flop bits
-  at doorbell-cam), the forward credit and forward release registered (the forward handshake's
-  3040 ps boundary path to 1300 ps in the estimate), a scrubber hold (one like it is in this
-  tree now) and a timing set applied only while no rank is leaving self-refresh. Their merged tree passed the
-  doorbell-cam suite, but its `.ci/run` failed two camera-soc tests that pass here:
+  at doorbell-cam), the forward credit and forward release registered (the credit is now a
+  level compare in this tree, in another form), a scrubber hold (one like it is in this tree
+  now) and a timing set applied only while no rank is leaving self-refresh. Their merged tree
+  passed the doorbell-cam suite, but its `.ci/run` failed two camera-soc tests that pass here:
   `test_freq_switch` (seed 461: no response for 20,000 core cycles with 26 transactions
   outstanding after the first frequency change) and `test_rready_hold_lp` (the controller
   quiesce after the release denied: one rank never entered self-refresh, its ZQCS after the
-  exit not issued before the time-out), and `test_state_soak_b` at camera-soc with its
-  schedule shortened. Not localized to one of the changes.
+  exit not issued before the time-out: the symptom of the ZQCS-behind-REF defect mended in
+  this tree, not confirmed on that tree), and
+  `test_state_soak_b` at camera-soc with its schedule shortened. Not localized to one of the
+  changes.
 
 - Core reset before a port reset: a core reset (`core_rst_n`) asserted while a port's
   `s_axi_aresetn` is still high withdraws that port's waiting BVALID or RVALID, which AMBA AXI4
@@ -359,19 +373,20 @@ Built but not landed, not built, or limits found:
   its extra-pulse rule off while either reset is high, so a destination reset released more
   than the synchronizer depth after the source reset (a spurious pulse, common cells page) is
   not caught.
-- Sign-off: `make pnr` fails, after four attempts (commits 32a03c0/7421e85, 6d75c21, fea828d
-  and this tree; `doc/signoff.rst`). 14 of the 18 doorbell-cam units have a passing
+- Sign-off: `make pnr` fails, after five attempts (commits 32a03c0/7421e85, 6d75c21, fea828d,
+  ac65c25 and this tree; `doc/signoff.rst`). 17 of the 18 doorbell-cam units have a passing
   layout of this tree's RTL, budgets and constraints (every net routed, no router DRC
-  violation, setup and hold met at WC and BC). `fl_rob` (16,970 cells) routes with no DRC
-  violation and meets hold, but misses setup at WC by 67.4 ps on one combinational path
-  through the unit, from the DFI datapath's read return `rd_rob_idx` to the write buffer's
-  forward credit `fwd_credit` (the boundary that `make -C syn budgets` lists at 3,040 ps
-  through it; a registered forward credit was built before and did not land). `fl_dfi`
-  (30,347 cells) and `fl_regs` (35,761 cells) were stopped at the start of detailed routing
-  for memory (24 GB beside the other routes) and have no routed result. `fl_wbuf` was not
-  run: 60,529 cells and 9,764 flops at doorbell-cam, its line storage in flops, more than the
-  40,000 cells at which the statement of work splits a layout, and an estimated 18 GB to
-  route. Camera-soc's unit budget files were not regenerated since the chip-facing ports got
+  violation, setup and hold met at WC and BC): this tree's runs of `fl_regs` (35,761 cells,
+  +616.8 ps WC), `fl_dfi` (30,347 cells, hold at BC +0.03 ps), `fl_axi_port` (23,368 cells,
+  +299.1 ps WC), `fl_rob` (17,164 cells, +498.2 ps WC; the fourth attempt's -67.4 ps to
+  `fwd_credit` is gone with the credit taken from the forward FIFO's level register),
+  `fl_sched`, `fl_power`, `fl_arb_admit` and `fl_rdq`, and the earlier runs of the units whose
+  RTL, budgets and constraints have not changed. `fl_wbuf` (60,529 cells and 9,764 flops at
+  doorbell-cam, its line storage in flops, more than the 40,000 cells at which the statement
+  of work splits a layout) was placed, clock-tree synthesized and globally routed with no
+  negative setup slack in the flow's estimate (+255 ps), and its detailed routing was stopped
+  twice for memory beside the other routes (about 18 GB estimated for it alone on this 23 GB
+  machine), so it has no routed result. Camera-soc's unit budget files were not regenerated since the chip-facing ports got
   their own constraints, so `make -C syn place-<unit> PNR_CONFIG=camera_soc` judges those
   ports by the internal rule. `make synth` (camera-soc whole) was not run: estimated 6 hours
   of synthesis at the machine's load and about 18 GB for placement; the scheduler alone at
@@ -379,9 +394,7 @@ Built but not landed, not built, or limits found:
   unit input budgets by 452 ps without wires (input registered since, not re-timed), with
   +74 ps flop to flop; it has no timing after placement. The unit I/O budgets are estimates
   from logic levels; 477 camera-soc unit ports need more than a cycle across both sides of
-  their boundary in that estimate, and the forward handshake into the read admission is
-  3040 ps through the subsystem boundary in the doorbell-cam estimate (a register there broke
-  the admission's count and was taken out, `doc/architecture.rst`).
+  their boundary in that estimate.
 - Structure: the top level is split into subsystems (`fl_ddrc_port` per port, `fl_ddrc_req`,
   `fl_ddrc_queue`, `fl_ddrc_cmd`; `doc/architecture.rst`, "Subsystems", lists every boundary
   signal, registered or combinational with its reason), but `fl_ddrc.v` is still 1,274 lines
@@ -461,9 +474,9 @@ Built but not landed, not built, or limits found:
   reserved bits.
 - Performance counters: the register map does not define a row hit or miss; the RTL counts every
   queued entry that saw its row closed as a miss.
-- `.ci/run` takes 51 minutes (the `.ci/run` of ac65c25, which passed, beside two layout runs;
+- `.ci/run` takes 56 minutes (the `.ci/run` of 905c515, which passed, beside layout runs;
   39.4 minutes for c6bd3cb on a quiet machine), against the statement of work's aim of half an
-  hour. Its longest path is `make test` (35.3 minutes: the camera-soc build, then the longest
+  hour. Its longest path is `make test` (41.4 minutes: the camera-soc build, then the longest
   camera-soc simulations); `make coverage` follows it. The suite's simulations take about 200
   minutes of processor time on 8 cores, so the aim needs shorter simulations, not only a
   better order (not done).
