@@ -339,7 +339,7 @@ Built but not landed, not built, or limits found:
   the first cycle after an SRX with no REF between them (camera-soc 1006), and a ZQCS owed
   after an exit waiting behind the owed refreshes below the limit, so a quiesce soon after a
   wake was denied (camera-soc `test_rready_hold_lp` seeds 2001, 2002). Repeated on the mended
-  RTL (before the port's stop re-arming below): camera-soc `test_rready_hold_lp` 2001 to 2008,
+  RTL (before the port's stop re-arming of commit 905c515): camera-soc `test_rready_hold_lp` 2001 to 2008,
   `test_state_soak` 1001 to 1016, `test_random` and `test_reset_traffic` 3001 to 3004,
   doorbell-cam `test_rready_hold_lp` 2001 to 2008 and `test_state_soak` 1001 to 1060: 99 of
   100 pass, doorbell-cam 1018 fails in the undecided tRFC case above (1008 passes there).
