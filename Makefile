@@ -149,12 +149,14 @@ gls: venv
 # no verdict and a .sby whose tasks cannot be listed fail too. sby runs outside the second
 # make's job server (MAKEFLAGS cleared), so that a task races its engines as it does when run
 # alone (sby otherwise waits for job tokens per engine). The proof files of
-# FORMAL_FIRST hold the tasks that take minutes: they start first, so that the run does not
-# end on one of them.
+# FORMAL_FIRST hold the longest tasks (about a minute): they start first, so that the run does
+# not end on one of them. A task still running after FORMAL_TIMEOUT seconds is stopped and
+# fails (an undecided proof).
 FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_KNOWN := dv/formal/known_fail.txt
 FORMAL_JOBS  ?= $(shell nproc)
-FORMAL_FIRST := fl_arb_admit
+FORMAL_TIMEOUT ?= 1200
+FORMAL_FIRST := fl_rob_alloc fl_arb fl_arb_admit
 FORMAL_SBY   := $(foreach n,$(FORMAL_FIRST),$(wildcard dv/formal/*/$(n).sby)) \
 	$(filter-out $(foreach n,$(FORMAL_FIRST),%/$(n).sby),$(sort $(wildcard dv/formal/*/*.sby)))
 FORMAL_NAME   = $(word 1,$(subst @, ,$*))
@@ -182,8 +184,9 @@ formal:
 $(FORMAL_BUILD)/verdict/%: FORCE
 	@n=$(FORMAL_NAME); t=$(FORMAL_TASK); t0=$$(date +%s); w=$(FORMAL_BUILD)/$${n}_$$t; \
 	f=$(firstword $(wildcard dv/formal/*/$(FORMAL_NAME).sby)); \
-	MAKEFLAGS= MFLAGS= sby -f -d $$w $$f $$t > $$w.log 2>&1; \
-	st=$$(awk '{print $$1; exit}' $$w/status 2>/dev/null); \
+	MAKEFLAGS= MFLAGS= timeout -k 10 $(FORMAL_TIMEOUT) sby -f -d $$w $$f $$t > $$w.log 2>&1; \
+	rc=$$?; st=$$(awk '{print $$1; exit}' $$w/status 2>/dev/null); \
+	[ $$rc = 124 ] && st="TIMEOUT after $(FORMAL_TIMEOUT) s"; \
 	known=$$(grep -v '^#' $(FORMAL_KNOWN) | awk -v n=$$n -v t=$$t '$$1 == n && $$2 == t'); \
 	if [ -n "$$known" ]; then \
 	  if [ "$$st" = FAIL ]; then v="KNOWN FAIL $$n $$t: $$(echo $$known | cut -d' ' -f3-)"; \

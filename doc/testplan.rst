@@ -1216,10 +1216,12 @@ through the same harness, each failing its property: for ``fl_power_qch`` QACCEP
 without done (``a_accept_done``), QDENY with QACCEPTn low (``a_accept_deny_excl``,
 ``a_quiesced``), QDENY falling at the timeout (``a_deny_fall``), QACCEPTn rising in Q_STOPPED
 on activity (``a_accept_rise``), an unrequested accept (``a_accept_fall``), QDENY at the end of
-Q_EXIT (``a_deny_rise``), stop low in Q_EXIT (``a_stopped``); for ``fl_arb_admit`` (BMC, 24
-steps) the cap compare one too high and a cap of 0 read as 2 (``a_cap``), the ROB reserve
-compare with ``>=`` (``a_rob_rsv``), the read-queue reserve left out of the admission
-(``a_rdq_rsv``). In simulation, ``fl_power_qch_chk`` ``a_stopped`` fired on the reset fault
+Q_EXIT (``a_deny_rise``), stop low in Q_EXIT (``a_stopped``); for ``fl_arb_admit`` (each of
+``prove_n2``, ``prove_doorbell``, ``prove_camera``) the cap compare one too high, a cap of 0
+read as 2, the ROB reserve compare with ``>=``, the read-queue reserve left out of the
+admission, the ROB reserve compare ignoring the grant, a read-queue release lost when both
+come in one cycle, the read-queue compare off by one after one release, and adm_rd_urgent
+without adm_rd_valid. In simulation, ``fl_power_qch_chk`` ``a_stopped`` fired on the reset fault
 above. In simulation ``fl_arb_admit_chk`` ``a_cap_grant``, ``a_rob_rsv`` and ``a_rdq_rsv``
 fail on the cap one too high, the ROB reserve compare with ``>=`` and the read-queue reserve
 left out, in ``fl_arb_admit`` copies (table, doorbell-cam). ``a_cap`` (a requester holding more

@@ -120,11 +120,12 @@ exists (the totals are counters of their own). The reserve flags are shared by a
 requesters, the cap flags are per requester: the admission adds one AND-OR level in front of
 the pick.
 
-Formal: ``dv/formal/fl_arb_admit`` proves (``abc pdr``) with reference counts of its own that a
-requester is granted only below its cap and never holds more lines than it, and that a read
-that is not urgent is never granted into either reserve, for two requesters with ROB 4 and
-read queue 2 and three requesters with ROB 4 and read queue 4 (ROB 8 and 16 did not complete
-in 25 minutes; the configurations' sizes are checked in simulation only); assumed: constant configuration, one grant per cycle of an admitted request with
+Formal: ``dv/formal/fl_arb_admit`` proves (k-induction, ``smtbmc``) with reference counts of
+its own that a requester is granted only below its cap and never holds more lines than it, and
+that a read that is not urgent is never granted into either reserve, for two requesters with
+ROB 4 and read queue 2 and at the sizes of both configurations (three requesters, ROB 16, read
+queue 8; seven, 64 and 32). The harness also asserts that the unit's counts and flags equal
+its reference counts and the compares on them, which makes the properties inductive; assumed: constant configuration, one grant per cycle of an admitted request with
 a ROB line and (unless DECERR) a read-queue entry free, one ROB line presented per cycle by a
 requester that holds one, read-queue releases of entries taken. The same properties, and the
 assumptions as checks, are concurrent SVA in ``dv/assertions/fl_arb_admit_chk.sv``, bound into

@@ -20,6 +20,8 @@
 // min(cfg_urgent_rdq_rsv, RDQ_DEPTH - 1) are free (never into the reserve); adm_rd_urgent
 // only with adm_rd_valid.
 // The same properties are concurrent SVA in dv/assertions/fl_arb_admit_chk.sv.
+// Strengthening assertions (proved with the properties, for the induction only, so not in the
+// bound checker): the unit's counts and flags equal the reference counts and their compares.
 module fl_arb_admit_formal #(
     parameter integer NREQ      = 3,
     parameter integer ROB_DEPTH = 8,
@@ -181,6 +183,47 @@ module fl_arb_admit_formal #(
                 a_rob_rsv : assert (ROB_FULL - rob_taken > rob_rsv);
                 a_rdq_rsv : assert (RDQ_FULL - rdq_taken > rdq_rsv);
             end
+        end
+    end
+
+    // Inductive strengthening: the unit's registered counts and flags equal the harness's
+    // reference counts and the compares formed on them, and the reference counts are bounded,
+    // so that an induction step starts only from a reachable relation between the two.
+    reg [CNT_W-1:0] rob_sum;
+    integer j;
+    always @* begin
+        rob_sum = {CNT_W{1'b0}};
+        for (j = 0; j < NREQ; j = j + 1) begin
+            rob_sum = rob_sum + in_rob[j];
+        end
+    end
+
+    generate
+        for (gk = 0; gk < NREQ; gk = gk + 1) begin : g_inv
+            always @* begin
+                if (past_valid && !rst) begin
+                    // Unsigned compares of unequal widths: the narrower side is zero-extended.
+                    a_held_eq : assert (u_dut.g_req[gk].held_reg == held[gk]);
+                    a_cap_ok_eq : assert (u_dut.g_req[gk].cap_ok_reg ==
+                                          (held[gk] < cap_of(cfg_rob_cap[gk*8+:8])));
+                    a_held_split : assert (held[gk] == in_rob[gk] + in_buf[gk]);
+                    a_in_rob_bound : assert (in_rob[gk] <= rob_taken);
+                    a_in_buf_bound : assert (in_buf[gk] <= {{CNT_W - 3{1'b0}}, 3'd4});
+                end
+            end
+        end
+    endgenerate
+
+    always @* begin
+        if (past_valid && !rst) begin
+            a_rob_sum : assert (rob_sum == rob_taken);
+            a_rob_bound : assert (rob_taken <= ROB_FULL);
+            a_rdq_bound : assert (rdq_taken <= RDQ_FULL);
+            a_rob_free_eq : assert (u_dut.rob_free_reg == ROB_FULL - rob_taken);
+            a_rob_ok_eq : assert (u_dut.rob_rsv_ok_reg == (ROB_FULL - rob_taken > rob_rsv));
+            a_rdq_free_eq : assert (u_dut.rdq_free_reg + u_dut.rel_dram_reg + u_dut.rel_fwd_reg ==
+                                    RDQ_FULL - rdq_taken);
+            a_rdq_ok_eq : assert (u_dut.rdq_rsv_ok_reg == (u_dut.rdq_free_reg > rdq_rsv));
         end
     end
 

@@ -456,9 +456,7 @@ Built but not landed, not built, or limits found:
 - Device model: ODT high outside the required windows is not flagged; non-target termination
   during writes follows the programmed map without a JEDEC rule to check it against.
 - Verification: same-address order is checked on read data by grant order, not on the DFI
-  command order. The read admission is proved formally for two requesters with a ROB of 4
-  lines and three with a ROB of 2 only (larger sizes did not complete); the configurations' sizes are checked in
-  simulation by its bound SVA. Every bound checker property of `doc/testplan.rst`'s list was
+  command order. Every bound checker property of `doc/testplan.rst`'s list was
   shown failing by a planted fault except `a_cap` (a grant over the cap fails `a_cap_grant`
   first); `fl_wbuf_chk` `a_fwd_credit` fails in `test_fwd_fifo_full` on a write buffer that
   ignores the credit. `fl_sched_chk` holds the power manager's rank block (`test_rank_block`
