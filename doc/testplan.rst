@@ -162,6 +162,14 @@ DDR4 device and DFI PHY (``dv/model/fl_ddr4_dev.py``, ``fl_dfi_phy.py``)
    One rule goes beyond the table: REF, MRS, ZQCS, ZQCL and SRE are refused within tRP of a
    PRE (explicit or internal) of a bank of the rank, since a bank is closed only once its
    precharge completes in a DDR4 device; the table lists tRP only from PREA.
+   Across a self-refresh the timings of the commands before the SRE (tRFC, tMRD, tMOD, tZQCS,
+   tZQCL, tXP, the power-down entry distances) are checked at the SRE under the timing set in
+   force there and are not measured against the SRX or later commands (JESD79-4, "Self-Refresh
+   Operation": the SRE needs "all timings from previous operations" satisfied), so a set
+   applied at the SRE or a clock frequency changed in self-refresh binds only from the SRX:
+   tCKSRE and tCKESR are counted under the set of the SRE, tCKSRX, tXS, tXSDLL and the rest
+   under the set in force at the SRX, and the refresh count kept across the self-refresh is
+   rescaled to the new tREFI at the exit.
 Reference model (``dv/model/fl_ref_model.py``)
    Byte memory image; per byte the writes that may still be observed. A read must see every
    write whose B arrived before its AR was issued (or a write ordered after that one: issued

@@ -4,9 +4,10 @@ document, section "DRAM timing rules" (minimum distances, state rules), the phas
 of the DFI document and the programmed initialization sequence, and the rules below taken from
 the JEDEC DDR4 SDRAM standard (cited by section title at each rule): refresh postponement across
 self-refresh, tZQinit and tDLLK after the power-up sequence, tXSDLL, tCKSRE / tCKSRX around a
-stopped clock, synchronous ODT (ODTH8, ODT latencies), mode registers against the programmed
-latencies, power-down entry after a column command, tCKE, the read-to-write turnaround derived
-from the latencies, and auto-precharge with tRAS lockout.
+stopped clock, the timing set that binds each rule across a self-refresh (a timing set applied
+or the clock frequency changed in it), synchronous ODT (ODTH8, ODT latencies), mode registers
+against the programmed latencies, power-down entry after a column command, tCKE, the
+read-to-write turnaround derived from the latencies, and auto-precharge with tRAS lockout.
 
 Time is in DRAM clocks (nCK): core cycle c, phase p is clock 4c + p. The model is fed one
 decoded DFI phase at a time by the PHY model (fl_dfi_phy) or directly by unit tests; it knows
@@ -107,6 +108,7 @@ class Rank:
         self.ref_deadline = None
         self.refi_used = None
         self.refs_since_srx = None           # None: no SRX yet
+        self.tm_sre = None                   # timing set in force at the last SRE
         self.first_cmd_after_cke = True
         self.t_zqcl_init = None              # power-up ZQCL (tZQinit)
         self.t_dll_reset = None              # MRS to MR0 with DLL reset (tDLLK)
@@ -363,6 +365,10 @@ class Ddr4Device:
                 self._refresh_freeze(t, rk)
                 rk.state = S_SR
                 rk.t[SRE] = t
+                # The set in force at the SRE: a timing set applied at this SRE (the listeners
+                # of _record switch self.timing) or a clock frequency change in self-refresh
+                # takes effect after it.
+                rk.tm_sre = dict(self.timing)
                 self._record(t, r, SRE)
             else:
                 if rk.state != S_ACTIVE:
@@ -384,10 +390,17 @@ class Ddr4Device:
             rk.first_cmd_after_cke = True
             self._init_event(t, "CKE_HIGH", r)
         elif rk.state == S_SR:
-            self._min(t, rk.t.get(SRE), self.timing["CKESR"], "SRE -> SRX same rank",
+            # JESD79-4, "Self-Refresh Operation": the SRE needs the device idle with "all
+            # timings from previous operations" satisfied (tMRD, tMOD, tRFC, tZQinit, tZQoper,
+            # tZQCS), so those rules were checked at the SRE under the set in force there and
+            # none measures a command before the SRE against the SRX: the SRX is bound by
+            # tCKESR from the SRE and by tCKSRX from a clock restart only. tCKESR, the rank's
+            # residency counted from the SRE, is taken from the set in force at the SRE (the
+            # clock that runs from the SRE until tCKSRE, "Input Clock Frequency Change").
+            tm_sre = rk.tm_sre or self.timing
+            self._min(t, rk.t.get(SRE), tm_sre["CKESR"], "SRE -> SRX same rank",
                       "tCKESR", f"rank {r}: SRX", "SRE")
             self._clock_at_srx(t, r)
-            self._any_rules(t, r, SRX)
             rk.state = S_ACTIVE
             rk.t[SRX] = t
             rk.refs_since_srx = 0
@@ -414,24 +427,42 @@ class Ddr4Device:
         self.history.append(ev)
         self._emit(ev)
 
+    def _since_sre(self, rk, ta):
+        """The clock ta of an earlier command of the rank, or None if it came before the
+        rank's last SRE. JESD79-4, "Self-Refresh Operation": before the SRE "all timings from
+        previous operations are satisfied (tMRD, tMOD, tRFC, tZQinit, tZQoper, tZQCS, etc.)",
+        checked at the SRE under the timing set in force then ("Refresh Command": tRFC is the
+        delay from a REF to the next valid command, here the SRE); after the SRX the device is
+        bound by tXS and tXSDLL from the SRX, under the set in force at the SRX. So no rule
+        measures a command before an SRE against a command after its SRX (the set applied at
+        the SRE, or a new clock frequency, binds only what follows the SRX)."""
+        t_sre = rk.t.get(SRE)
+        if ta is None or (t_sre is not None and ta < t_sre):
+            return None
+        return ta
+
     def _any_rules(self, t, r, cmd):
         """Rules whose second command is any command to the rank."""
         rk = self.ranks[r]
         d = f"rank {r}: {cmd}"
         tm = self.timing
-        self._min(t, rk.t.get(REF), self._trfc(rk), "REF -> any same rank",
+        since = self._since_sre
+        self._min(t, since(rk, rk.t.get(REF)), self._trfc(rk), "REF -> any same rank",
                   FGR_TRFC_NAME[rk.fgr_at_ref], d, "REF")
         if cmd == MRS:
-            self._min(t, rk.t.get(MRS), tm["MRD"], "MRS -> MRS same rank", "tMRD", d, "MRS")
+            self._min(t, since(rk, rk.t.get(MRS)), tm["MRD"], "MRS -> MRS same rank", "tMRD",
+                      d, "MRS")
         else:
-            self._min(t, rk.t.get(MRS), tm["MOD"], "MRS -> any other same rank", "tMOD", d,
-                      "MRS")
-        self._min(t, rk.t.get(ZQCS), tm["ZQCS"], "ZQCS -> any same rank", "tZQCS", d, "ZQCS")
-        self._min(t, rk.t.get(ZQCL), tm["ZQCL"], "ZQCL -> any same rank", "tZQCL", d, "ZQCL")
+            self._min(t, since(rk, rk.t.get(MRS)), tm["MOD"], "MRS -> any other same rank",
+                      "tMOD", d, "MRS")
+        self._min(t, since(rk, rk.t.get(ZQCS)), tm["ZQCS"], "ZQCS -> any same rank", "tZQCS",
+                  d, "ZQCS")
+        self._min(t, since(rk, rk.t.get(ZQCL)), tm["ZQCL"], "ZQCL -> any same rank", "tZQCL",
+                  d, "ZQCL")
         # JEDEC DDR4 SDRAM standard, "Power-up Initialization Sequence": after the power-up
         # ZQCL, tZQinit (and tDLLK) complete before the device is ready for normal operation.
-        self._min(t, rk.t_zqcl_init, tm["ZQINIT"], "power-up ZQCL -> any same rank", "tZQinit",
-                  d, "power-up ZQCL")
+        self._min(t, since(rk, rk.t_zqcl_init), tm["ZQINIT"], "power-up ZQCL -> any same rank",
+                  "tZQinit", d, "power-up ZQCL")
         # JEDEC DDR4 SDRAM standard, "Self-Refresh Operation" and the CKE truth table notes:
         # commands requiring a locked DLL (reads and synchronous ODT, which every write of
         # this controller carries: the ODT map turns the written rank's ODT on) wait tXSDLL
@@ -444,7 +475,8 @@ class Ddr4Device:
                       "SRX")
         if cmd != PDE:
             # PDE is CKE falling with a deselect, not a command: tCKE applies there instead.
-            self._min(t, rk.t.get(PDX), tm["XP"], "PDX -> any same rank", "tXP", d, "PDX")
+            self._min(t, since(rk, rk.t.get(PDX)), tm["XP"], "PDX -> any same rank", "tXP", d,
+                      "PDX")
         if rk.first_cmd_after_cke and rk.t_cke_high is not None:
             rk.first_cmd_after_cke = False
             self._min(t, rk.t_cke_high, tm["XPR"], "CKE high -> first command same rank",
@@ -454,8 +486,8 @@ class Ddr4Device:
         """State and timing checks of a rank-level command (all banks closed)."""
         rk = self.ranks[r]
         if cmd == REF:
-            self._min(t, rk.t.get(PREA), self.timing["RP"], "PREA -> REF same rank", "tRP",
-                      f"rank {r}: REF", "PREA")
+            self._min(t, self._since_sre(rk, rk.t.get(PREA)), self.timing["RP"],
+                      "PREA -> REF same rank", "tRP", f"rank {r}: REF", "PREA")
         if cmd in (REF, MRS, ZQCS, ZQCL, SRE, PDE):
             open_banks = [b for b, bk in enumerate(rk.banks) if bk.row is not None]
             if open_banks:
@@ -482,13 +514,15 @@ class Ddr4Device:
         rk = self.ranks[r]
         tm = self.timing
         d = f"rank {r}: {cmd}"
-        self._min(t, rk.t.get(RD), tm["CL"] + BL_HALF + 1, f"RD -> {cmd} same rank",
+        since = self._since_sre      # bursts before an SRE ended before it (see _since_sre)
+        self._min(t, since(rk, rk.t.get(RD)), tm["CL"] + BL_HALF + 1, f"RD -> {cmd} same rank",
                   "tRDPDEN = RL + BL/2 + 1", d, "RD")
         wr_need = tm["CWL"] + BL_HALF + tm["WR"] + (1 if rk.ap_wr else 0)
-        self._min(t, rk.t.get(WR), wr_need, f"WR -> {cmd} same rank",
+        self._min(t, since(rk, rk.t.get(WR)), wr_need, f"WR -> {cmd} same rank",
                   "tWRAPDEN = WL + BL/2 + WR + 1" if rk.ap_wr else "tWRPDEN = WL + BL/2 + tWR",
                   d, "WRA" if rk.ap_wr else "WR")
-        self._min(t, rk.t.get(PDX), tm["CKE"], f"PDX -> {cmd} same rank", "tCKE", d, "PDX")
+        self._min(t, since(rk, rk.t.get(PDX)), tm["CKE"], f"PDX -> {cmd} same rank", "tCKE", d,
+                  "PDX")
 
     def clock_stop(self, t, r, stopped):
         """The PHY stops (dfi_dram_clk_disable high) or restarts the DRAM clock of rank r at
@@ -505,7 +539,10 @@ class Ddr4Device:
                 self.violation(f"rank {r}: DRAM clock stopped at {clk_str(t)} while the rank is "
                                f"{rk.state} (only in self-refresh)")
                 return
-            self._min(t, rk.t.get(SRE), self.timing["CKSRE"], "SRE -> clock stop same rank",
+            # tCKSRE runs on the clock of the SRE, so under the set in force at the SRE (a set
+            # applied there, or the new frequency's set, binds only after it).
+            tm_sre = rk.tm_sre or self.timing
+            self._min(t, rk.t.get(SRE), tm_sre["CKSRE"], "SRE -> clock stop same rank",
                       "tCKSRE", f"rank {r}: clock stop", "SRE")
         else:
             rk.t_clk_start = t
@@ -705,9 +742,12 @@ class Ddr4Device:
             self.violation(f"{d} at {clk_str(t)}: A12 (BC_n) low, burst chop is not used")
         self._min(t, bk.t_act, tm["RCD"], f"ACT -> {cmd} same bank", "tRCD", d, "ACT")
         # JEDEC DDR4 SDRAM standard, "Power-up Initialization Sequence" and "DLL-off Mode /
-        # DLL on/off switching": a RD or WR waits tDLLK after an MRS to MR0 with DLL reset.
-        self._min(t, rk.t_dll_reset, tm["DLLK"], f"MR0 DLL reset -> {cmd} same rank", "tDLLK",
-                  d, "MRS MR0 with DLL reset")
+        # DLL on/off switching": a RD or WR waits tDLLK after an MRS to MR0 with DLL reset. A
+        # DLL reset before an SRE is superseded by the exit's own ("Self-Refresh Operation":
+        # the DLL is disabled at the entry and enabled, with a DLL reset, at the exit), whose
+        # lock time is tXSDLL from the SRX.
+        self._min(t, self._since_sre(rk, rk.t_dll_reset), tm["DLLK"],
+                  f"MR0 DLL reset -> {cmd} same rank", "tDLLK", d, "MRS MR0 with DLL reset")
         if self.check_mr:
             self._mr_check(t, r, f"{d} at {clk_str(t)}")
         ccd_l, ccd_s = tm["CCD_L"], tm["CCD_S"]

@@ -917,3 +917,70 @@ def test_tphy_wrdata_delay():
     d.dev.raise_on_violation = False
     wd.overdue(d.t + 3)
     assert any("tphy_wrdata" in v for v in d.dev.violations), d.dev.violations
+
+
+def sre_after_ref(gap, new=None, clock_stop=False):
+    """REF to rank 0, SRE `gap` clocks after it; the timing set `new` (if given) takes effect at
+    the SRE as a timing apply does. Returns the driver, the REF clock and the SRE clock."""
+    d = Drv()
+    full = (1 << d.nr) - 1
+    t_ref = d.t
+    d.cmd(REF, rank=0)
+    d.at(t_ref + gap)
+    t_sre = d.t
+    d.cmd(REF, rank=0, cke=full & ~1)
+    if new is not None:
+        d.dev.timing = dict(new)
+    return d, t_ref, t_sre
+
+
+def test_timing_set_across_self_refresh():
+    """JESD79-4, "Self-Refresh Operation": before the SRE "all timings from previous operations
+    are satisfied" (tRFC among them, "Refresh Command"), under the set in force at the REF and
+    the SRE; after the SRX the device is bound by tXS / tXSDLL from the SRX, under the set in
+    force from the SRX on. So a set applied at the SRE whose tRFC is longer does not measure
+    the REF before the SRE against the SRX or the commands after it; tCKESR and tCKSRE are
+    counted from the SRE under the set in force there, tCKSRX and tXS under the new one.
+    Planted faults: an SRE one clock inside tRFC of its REF; an ACT one clock inside tXS of the
+    SRX (the new set's tXS, also where the old set's tXS has passed)."""
+    tm = rm.timing_reset(0)
+    new = dict(tm, RFC=tm["RFC"] + 40, XS=tm["XS"] + 40, CKESR=tm["CKESR"] + 20,
+               CKSRE=tm["CKSRE"] + 20)
+    full = 3
+    # The soak's case: SRE at the old tRFC, SRX at tCKESR (old set) after it: legal.
+    d, t_ref, t_sre = sre_after_ref(tm["RFC"], new)
+    d.at(t_sre + tm["CKESR"])
+    d.cke_set(full)
+    assert d.t - 1 - t_ref < new["RFC"]
+    t_srx = d.dev.ranks[0].t["SRX"]
+    d.at(t_srx + new["XS"])
+    d.cmd(ACT, bg=0, ba=0, addr=1)
+    assert not d.dev.violations, d.dev.violations
+    # Planted fault (a): the SRE one clock before tRFC after its REF.
+    expect_violation(lambda: sre_after_ref(tm["RFC"] - 1), "SRE", "REF -> any same rank",
+                     "tRFC = 560")
+    # Planted fault (b): a command within tXS of the SRX, under the set in force at the SRX.
+    for gap in (new["XS"] - 1, tm["XS"]):
+        d, t_ref, t_sre = sre_after_ref(tm["RFC"], new)
+        d.at(t_sre + tm["CKESR"])
+        d.cke_set(full)
+        d.at(d.dev.ranks[0].t["SRX"] + gap)
+        expect_violation(lambda: d.cmd(ACT, bg=0, ba=0, addr=1), "SRX -> any but RD/WR",
+                         f"tXS = {new['XS']}")
+    # tCKESR counts from the SRE under the entry set: one clock short of it is caught.
+    d, t_ref, t_sre = sre_after_ref(tm["RFC"], new)
+    d.at(t_sre + tm["CKESR"] - 1)
+    expect_violation(lambda: d.cke_set(full), "SRE -> SRX", f"tCKESR = {tm['CKESR']}")
+    # tCKSRE on the entry clock: a clock stop at the entry set's tCKSRE is legal, one clock
+    # earlier is not; tCKSRX before the SRX is the new set's.
+    d, t_ref, t_sre = sre_after_ref(tm["RFC"], new)
+    d.at(t_sre + tm["CKSRE"])
+    d.dev.clock_stop(d.t, 0, True)
+    d.idle(100)
+    d.dev.clock_stop(d.t, 0, False)
+    d.idle(new["CKSRX"])
+    d.cke_set(full)
+    assert not d.dev.violations, d.dev.violations
+    d, t_ref, t_sre = sre_after_ref(tm["RFC"], new)
+    d.at(t_sre + tm["CKSRE"] - 1)
+    expect_violation(lambda: d.dev.clock_stop(d.t, 0, True), "tCKSRE", f"= {tm['CKSRE']}")
