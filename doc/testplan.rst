@@ -635,6 +635,18 @@ test_quiesce_zq_owed     REF.postpone_max 8, tREFI 1600 nCK, FIXED-read row hits
                          the owed refreshes paid back to back (REF_STATUS at most 1 after the
                          idle tail, a REF per owed one and the extra one), device model
                          deadlines (figures quiesce2_accept_cycles, quiesce2_bound)
+test_sre_at_limit        tREFI 3200 nCK, REF.postpone_max 1, 2 and 8 (written in self-refresh);
+                         entries placed k cycles from an interval expiry of the target rank, by
+                         the test's own count from the command record (one refresh per tREFI
+                         awake, rank 1 half an interval in, the extra REF after an exit not
+                         paying unless at the limit; epoch from the first REF after
+                         initialization): PWR1.sr_idle after a quiesce's wake and QREQn falling
+                         in a chosen cycle (P 1, k -12 to 12, one a round), an automatic entry
+                         right after a wake's 1 to 100 row-hit reads with P - 1 owed carried in
+                         (every P, k -8 to 40 in steps of 4: the entry waits tZQCS), a quiesce
+                         16 cycles after each exit (every P, the entry waits tRFC). Checked at
+                         every SRE: owed below P; REF_STATUS in self-refresh below P and equal
+                         to the count; device model deadlines. Fails on this RTL (known issue)
 test_qch_rerequest       no traffic; a controller quiesce, then for every gap g from 0 to 23 core
                          cycles: QREQn rises and falls again g cycles after QACCEPTn is high
                          (port_stop low for a few cycles only): accepted within PWR0.q_timeout
@@ -661,6 +673,19 @@ after the SRX, no ZQCS. ``test_qch_rerequest`` fails on the RTL before the port'
 under a new stop (``fl_axi_port`` stop_armed set also when the old acknowledge falls after
 port_stop has risen again): gap 0 denied at PWR0.q_timeout with nothing outstanding, at both
 configurations; it passes since.
+
+``test_sre_at_limit`` fails on this tree's RTL at both configurations (README, known issues):
+entries with REF.postpone_max owed (REF_STATUS P in self-refresh, equal to the test's count).
+doorbell-cam: 32 such SREs, 1 to 3 cycles after an expiry in the idle cases, 3 to 32 in the
+tZQCS wait after a wake's reads, 16 and 17 in the tRFC wait of a quiesce after an exit.
+camera-soc: 45, the same and rank 1's SREs 3 to 72 cycles after an expiry in the tRFC wait and
+one 71 cycles after it in an idle case (not traced). It passes at both configurations on copies
+of ``fl_refresh`` and ``fl_power_rank`` with the mend named there. Planted on that mend (copies,
+``dv/run.py --replace``, doorbell-cam): ``fl_refresh`` sre_block without the refresh at the
+limit fails it (63 SREs at the limit, the first an auto-idle entry 4 cycles after an expiry
+with 1 owed at REF.postpone_max 1); the look-ahead taken out fails it with 4 (1 and 2 cycles
+after an expiry); the withdrawal taken out with 25 (3 to 28 cycles in the tZQCS waits, 16 and
+17 in the tRFC waits, 1 in an idle case).
 
 Cases of the clock-gate enables of the register file and the power manager (register file unit
 page and power manager page, "Clock gating"): each case depends on a term of a gate enable that

@@ -188,6 +188,9 @@ TESTS = [
     ("test_quiesce_zq_owed", 791, CONFIGS),
     # A controller quiesce requested again 0 to 23 cycles after the wake of the last one.
     ("test_qch_rerequest", 801, CONFIGS),
+    # Self-refresh entries with refreshes owed up to the postponement limit (REF.postpone_max
+    # 1, 2, 8), each swept a few cycles around an interval expiry of its rank.
+    ("test_sre_at_limit", 821, CONFIGS),
 ]
 # Tests too long for the per-landing suite, run by make test-long (not by .ci/run): the power
 # manager's idle counters saturated (2^24 idle cycles in self-refresh, about 31 minutes at
@@ -215,6 +218,18 @@ KNOWN_FAIL = {
          "8-entry write queue's drains) with 36 to 43 nCK per turnaround, 29 % of column "
          "commands needing an ACT",
          r"FlTestFailure: DMA copy: data-bus utilization below the floor 0\.25"),
+    ("test_sre_at_limit", "camera-soc"):
+        ("a self-refresh entry made with a refresh at the postponement limit owed (REF_STATUS "
+         "reads REF.postpone_max in self-refresh): an interval expiring while the entry waits "
+         "for tRFC or tZQCS, or in the two cycles from its decision to its bus cycle, is "
+         "taken into self-refresh",
+         r"FlTestFailure: \d+ failures; .*SRE at cycle \d+ with \d+ refreshes postponed"),
+    ("test_sre_at_limit", "doorbell-cam"):
+        ("a self-refresh entry made with a refresh at the postponement limit owed (REF_STATUS "
+         "reads REF.postpone_max in self-refresh): an interval expiring while the entry waits "
+         "for tRFC or tZQCS, or in the two cycles from its decision to its bus cycle, is "
+         "taken into self-refresh",
+         r"FlTestFailure: \d+ failures; .*SRE at cycle \d+ with \d+ refreshes postponed"),
     ("test_bandwidth", "camera-soc"):
         ("four streams in the same four banks: the read queue holds about 3.5 lines of a stream "
          "per bank when its row opens, and tRC per row visit bounds read utilization near 0.65",

@@ -303,6 +303,40 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
   before its next line is queued). Before the scheduler bounded its row-hit protection the
   copy ran at 0.85 bytes per cycle (reads waiting about 2,000 cycles for a row held open by
   write hits).
+- `test_sre_at_limit` (both configurations): self-refresh entries are made with a refresh at
+  the postponement limit owed (REF_STATUS reads REF.postpone_max for the rank in self-refresh,
+  at REF.postpone_max 1, 2 and 8), against the refresh page's rule 2 (a refresh at the limit
+  comes before an entry); the test's count from the command record and REF_STATUS agree at
+  every entry. JESD79-4 ("Refresh Command") allows an entry with eight postponed and the exit's
+  forced REF pays it, so the device model's deadline check passes. Localized with probe copies
+  of `fl_refresh`, `fl_power_rank` and `fl_sched_maint` (doorbell-cam, seed 821), two windows:
+  - `fl_power_rank` leaves R_SR_ENTER only by its acknowledge. An interval that expires while
+    the entry waits for tRFC of the exit's extra REF or tZQCS of the exit's ZQCS raises
+    ref_force and sre_block, but the request stays shown, `fl_sched_maint` starts no REF for
+    a rank whose rank_block is high (every state but active), and the row pick takes the
+    power request ahead of maintenance, so the SRE goes when tRFC or tZQCS ends. A quiesce
+    soon after an exit (the case first seen in a diagnostic run of `test_quiesce_zq_owed`):
+    entry decided in cycle 98240 after the extra REF with 1 owed (REF.postpone_max 2), expiry
+    in 98363 (owed 2, ref_force and sre_block high from 98364, ref_go low), SRE on the DFI in
+    98380. After a wake's reads: decided after the ZQCS at 113103 with 7 owed (limit 8), expiry
+    in 113132, SRE picked in 113133, on the DFI in 113135.
+  - With nothing to wait for, the decision is two cycles before the SRE's bus cycle, and the
+    interval timer runs in that bus cycle (it holds from the cycle after): an expiry in one of
+    the three is taken into self-refresh. sr_idle reached in cycle 16077 (sre_block low),
+    request shown and picked in 16078, SRE on the bus in 16079, expiry in 16079, owed 1 at
+    REF.postpone_max 1 from 16080 with the rank in self-refresh.
+
+  Failing SREs of the run: doorbell-cam 32 (1 to 3 cycles after an expiry in the idle cases, 3
+  to 32 in the tZQCS wait, 16 and 17 in the tRFC wait), camera-soc 45 (the same, and rank 1's
+  3 to 72 cycles after an expiry in a tRFC wait and once 71 in an idle case, not traced).
+
+  A mend tried in copies, not in `rtl/`: `fl_power_rank` shows no SRE while sre_block is high
+  and withdraws the entry to active when it rises before the pick (the forced REF then goes
+  and the entry is decided again), and `fl_refresh` raises sre_block also for an expiry in the
+  next two cycles with one refresh less than the limit owed. `test_sre_at_limit` passes on it
+  at both configurations; with either half alone it fails at doorbell-cam (the look-ahead
+  alone: entries 3 to 28 cycles after an expiry in the tZQCS waits, 16 and 17 in the tRFC
+  waits, and one at 1; the withdrawal alone: entries 1 and 2 cycles after an expiry).
 
 Built but not landed, not built, or limits found:
 
@@ -319,13 +353,6 @@ Built but not landed, not built, or limits found:
   again (0 unknown, so the flow and harness are not the cause); this tree with the port's
   stop re-arming taken out fails the same way, so the cause is among the ROB credit, the
   first-cycle rule after an SRX and the ZQCS order; not localized further, not mended.
-- Self-refresh entry at the postponement limit: in a diagnostic run of `test_quiesce_zq_owed`
-  at camera-soc (more refreshes owed than the committed test arranges) REF_STATUS read 8 owed
-  for a rank in self-refresh with REF.postpone_max 8, so an interval expired between the
-  rank's SRE decision and its issue, or the entry was made at the limit; the refresh page's
-  rule 2 lists a refresh at the limit as owed before an entry. JESD79-4 ("Refresh Command")
-  allows eight postponed, and the device model's deadline check passed. Not localized; no
-  test holds the case.
 - Seed sweep (`dv/run.py -t test_state_soak --seed N`, not part of `make test`): on the RTL
   before the two mends of the self-refresh entry below, doorbell-cam seeds 1001 to 1200 and
   camera-soc 1001 to 1020 were run; doorbell-cam 1008, 1018 and 1199 fail in the device model
