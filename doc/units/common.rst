@@ -167,9 +167,16 @@ Single-clock cells
 fl_fifo_sync
 ~~~~~~~~~~~~
 
-Parameters ``WIDTH``, ``DEPTH`` (>= 2, any value). Ports ``clk``, ``rst``, ``s_valid``,
-``s_ready``, ``s_data``, ``m_valid``, ``m_ready``, ``m_data``,
-``level[$clog2(DEPTH+1)-1:0]``.
+Parameters ``WIDTH``, ``DEPTH`` (>= 2, any value), ``CTRL_W`` (0 to ``WIDTH``, default 0).
+Ports ``clk``, ``rst``, ``s_valid``, ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``,
+``m_data``, ``level[$clog2(DEPTH+1)-1:0]``.
+
+Reset: pointers, level and flags, and the top ``CTRL_W`` bits of every storage word; the other
+storage bits are not reset. A field that the consumer decodes into control (an index into a
+one-hot select) goes in those bits: while the FIFO is empty its head then reads 0, not a value
+never written. Qualifying the decode by ``m_valid`` is not enough at gate level: logic
+synthesis may restructure it so that an X in those bits reaches the decoded control
+(``make gls``, the netlist started from X).
 
 Flop storage; pointers wrap by comparison with ``DEPTH``-1 (no modulo), so any depth works.
 ``m_valid``, ``level`` and the full flag are registers; ``m_data`` is read combinationally at the
@@ -338,9 +345,9 @@ Formal (SymbiYosys, ``abc pdr``, unbounded proofs; run from the repository root)
   requester, a grant whenever a request exists, ``gnt_valid``/``gnt_idx`` consistent, lock-in,
   at most N-1 acks to others while an arbitrary requester holds its request; a cover shows the
   bound N-1 is reached.
-- ``sby -f dv/formal/fl_fifo_sync/fl_fifo_sync.sby``: DEPTH = 2, 3, 4; two arbitrary words leave
-  in order with their values, level equals a push/pop counter, ``m_valid`` and ``s_ready`` match
-  it.
+- ``sby -f dv/formal/fl_fifo_sync/fl_fifo_sync.sby``: DEPTH = 2, 3, 4, and 3 with ``CTRL_W`` 2
+  and 4 with ``CTRL_W`` = ``WIDTH``; two arbitrary words leave in order with their values,
+  level equals a push/pop counter, ``m_valid`` and ``s_ready`` match it.
 - ``sby -f dv/formal/fl_credit/fl_credit.sby``: MAX = 1, 4, 5; count within 0..MAX and ``avail``
   consistent for any take/give; with legal usage assumed, count equals a reference counter.
 

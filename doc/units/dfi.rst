@@ -224,6 +224,10 @@ bits, camera-soc 512):
   exists because the line is read from the write data buffer at WR issue (the read closes the
   line, "Write data" above); reading it just in time would remove the FIFO but needs a "WR
   issued" input on the write data buffer, which this unit does not have.
+- Reset of decoded indexes: the forward FIFO's ROB index field (``fl_fifo_sync`` ``CTRL_W``)
+  and the read datapath's output line index (``rd_rob_idx``, ``fill_line``) are reset, so
+  that the one-hot decodes of the ROB and the write buffer never read an unwritten value,
+  also in a gate-level simulation started from X (``make gls``); the line data is not reset.
 - ROB forward FIFO: 6 lines (8 before). The write data buffer delivers a forward two cycles
   after accepting it (``fwd_valid`` in a + 2, registered; ``doc/units/wbuf.rst``, "Latency"),
   and accepts one only with ``fwd_credit`` high. The credit is high while at most

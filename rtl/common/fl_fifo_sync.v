@@ -9,10 +9,13 @@
 // combinational path from m_ready to s_ready; when not full s_ready is a register.
 // Pointers wrap by comparison with DEPTH-1, so DEPTH need not be a power of two.
 // level is the registered number of stored words (0..DEPTH).
-// Reset: pointers, level and flags; storage is not reset.
+// Reset: pointers, level and flags, and the top CTRL_W bits of every storage word (a field
+// that the consumer decodes into control, e.g. an index, reads 0 while the FIFO is empty
+// instead of a value never written); the other storage bits are not reset.
 module fl_fifo_sync #(
-    parameter integer WIDTH = 32,
-    parameter integer DEPTH = 4
+    parameter integer WIDTH  = 32,
+    parameter integer DEPTH  = 4,
+    parameter integer CTRL_W = 0
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -46,9 +49,14 @@ module fl_fifo_sync #(
             $error("fl_fifo_sync: DEPTH must be at least 2");
             $finish;
         end
+        if (CTRL_W < 0 || CTRL_W > WIDTH) begin
+            $error("fl_fifo_sync: CTRL_W must be 0..WIDTH");
+            $finish;
+        end
     end
 
-    reg  [  WIDTH-1:0] mem        [0:DEPTH-1];
+    localparam integer DATA_W = WIDTH - CTRL_W;
+
     reg  [  PTR_W-1:0] wr_ptr_reg;
     reg  [  PTR_W-1:0] wr_ptr_next;
     reg  [  PTR_W-1:0] rd_ptr_reg;
@@ -64,7 +72,6 @@ module fl_fifo_sync #(
     assign m_valid = valid_reg;
     assign push    = s_valid & s_ready;
     assign pop     = valid_reg & m_ready;
-    assign m_data  = mem[rd_ptr_reg];
     assign level   = level_reg;
 
     // Pointer wrap by comparison (no modulo).
@@ -108,10 +115,37 @@ module fl_fifo_sync #(
         end
     end
 
-    always @(posedge clk) begin
-        if (push) begin
-            mem[wr_ptr_reg] <= s_data;
+    // ------------------------------------------------------------------ storage
+    genvar gw;
+    generate
+        if (CTRL_W > 0) begin : g_ctrl
+            reg [CTRL_W-1:0] ctrl_mem[0:DEPTH-1];
+
+            for (gw = 0; gw < DEPTH; gw = gw + 1) begin : g_word
+                localparam [PTR_W-1:0] WORD_IDX = gw;
+
+                always @(posedge clk) begin
+                    if (rst) begin
+                        ctrl_mem[gw] <= {CTRL_W{1'b0}};
+                    end else if (push && (wr_ptr_reg == WORD_IDX)) begin
+                        ctrl_mem[gw] <= s_data[WIDTH-1-:CTRL_W];
+                    end
+                end
+            end
+
+            assign m_data[WIDTH-1-:CTRL_W] = ctrl_mem[rd_ptr_reg];
         end
-    end
+        if (DATA_W > 0) begin : g_data
+            reg [DATA_W-1:0] mem[0:DEPTH-1];
+
+            always @(posedge clk) begin
+                if (push) begin
+                    mem[wr_ptr_reg] <= s_data[DATA_W-1:0];
+                end
+            end
+
+            assign m_data[DATA_W-1:0] = mem[rd_ptr_reg];
+        end
+    endgenerate
 
 endmodule

@@ -378,23 +378,28 @@ module fl_dfi_rd #(
     assign any_cerr = dec_cerr != {WORDS{1'b0}};
     assign any_uerr = dec_uerr != {WORDS{1'b0}};
 
+    // The line index is decoded into one-hot controls by the ROB and the write buffer: reset,
+    // so that it is never an unwritten value, even while rd_valid and fill_valid are low.
     always @(posedge clk) begin
         if (rst) begin
             rd_valid_reg   <= 1'b0;
             fill_valid_reg <= 1'b0;
             ev_cerr_reg    <= 1'b0;
             ev_uerr_reg    <= 1'b0;
+            out_idx_reg    <= {IDX_W{1'b0}};
         end else begin
             rd_valid_reg   <= cap_valid_reg && !cap_fill;
             fill_valid_reg <= cap_valid_reg && cap_fill;
             ev_cerr_reg    <= cap_valid_reg && any_cerr;
             ev_uerr_reg    <= cap_valid_reg && any_uerr;
+            if (cap_valid_reg) begin
+                out_idx_reg <= cap_tag[IDX_W-1:0];
+            end
         end
     end
 
     always @(posedge clk) begin
         if (cap_valid_reg) begin
-            out_idx_reg  <= cap_tag[IDX_W-1:0];
             out_data_reg <= dec_data;
             out_uerr_reg <= dec_uerr;
             out_cerr_reg <= any_cerr;

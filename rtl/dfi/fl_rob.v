@@ -177,9 +177,12 @@ module fl_rob #(
 
     assign fwd_wr = fwd_head_valid && !rd_valid;
 
+    // The ROB index (top IDX_W bits) is decoded into fwd_head_oh: its storage is reset, so the
+    // decode never reads an unwritten word while the FIFO is empty.
     fl_fifo_sync #(
-        .WIDTH(FWD_W),
-        .DEPTH(FWD_DEPTH)
+        .WIDTH (FWD_W),
+        .DEPTH (FWD_DEPTH),
+        .CTRL_W(IDX_W)
     ) u_fwd_fifo (
         .clk    (clk),
         .rst    (rst),

@@ -10,8 +10,9 @@
 // the source or sink behaviour. The same properties are concurrent SVA in
 // dv/assertions/fl_fifo_sync_chk.sv (reference-queue form).
 module fl_fifo_sync_formal #(
-    parameter integer WIDTH = 4,
-    parameter integer DEPTH = 3
+    parameter integer WIDTH  = 4,
+    parameter integer DEPTH  = 3,
+    parameter integer CTRL_W = 0
 ) (
     input wire             clk,
     input wire             rst,
@@ -36,8 +37,9 @@ module fl_fifo_sync_formal #(
     wire [LEVEL_W-1:0] level;
 
     fl_fifo_sync #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH (WIDTH),
+        .DEPTH (DEPTH),
+        .CTRL_W(CTRL_W)
     ) u_dut (
         .clk    (clk),
         .rst    (rst),
