@@ -654,7 +654,7 @@ test_sre_at_limit        tREFI 3200 nCK, REF.postpone_max 1, 2 and 8 (written in
                          (every P, k -8 to 40 in steps of 4: the entry waits tZQCS), a quiesce
                          16 cycles after each exit (every P, the entry waits tRFC). Checked at
                          every SRE: owed below P; REF_STATUS in self-refresh below P and equal
-                         to the count; device model deadlines. Fails on this RTL (known issue)
+                         to the count; device model deadlines
 test_qch_rerequest       no traffic; a controller quiesce, then for every gap g from 0 to 23 core
                          cycles: QREQn rises and falls again g cycles after QACCEPTn is high
                          (port_stop low for a few cycles only): accepted within PWR0.q_timeout
@@ -682,13 +682,15 @@ under a new stop (``fl_axi_port`` stop_armed set also when the old acknowledge f
 port_stop has risen again): gap 0 denied at PWR0.q_timeout with nothing outstanding, at both
 configurations; it passes since.
 
-``test_sre_at_limit`` fails on this tree's RTL at both configurations (README, known issues):
-entries with REF.postpone_max owed (REF_STATUS P in self-refresh, equal to the test's count).
-doorbell-cam: 32 such SREs, 1 to 3 cycles after an expiry in the idle cases, 3 to 32 in the
+``test_sre_at_limit`` failed at both configurations on the RTL before ``fl_refresh``'s
+look-ahead (sre_block also for one refresh less than the limit owed with an expiry within four
+cycles) and ``fl_power_rank``'s withdrawal (an SRE not yet picked is not shown while sre_block
+is high and withdrawn when it rises): entries with REF.postpone_max owed (REF_STATUS P in
+self-refresh, equal to the test's count). doorbell-cam: 32 such SREs, 1 to 3 cycles after an expiry in the idle cases, 3 to 32 in the
 tZQCS wait after a wake's reads, 16 and 17 in the tRFC wait of a quiesce after an exit.
 camera-soc: 45, the same and rank 1's SREs 3 to 72 cycles after an expiry in the tRFC wait and
-one 71 cycles after it in an idle case (not traced). It passes at both configurations on copies
-of ``fl_refresh`` and ``fl_power_rank`` with the mend named there. Planted on that mend (copies,
+one 71 cycles after it in an idle case (not traced). It passes at both configurations now.
+Planted on a first form of the mend (a look-ahead from the next timer value, two cycles) (copies,
 ``dv/run.py --replace``, doorbell-cam): ``fl_refresh`` sre_block without the refresh at the
 limit fails it (63 SREs at the limit, the first an auto-idle entry 4 cycles after an expiry
 with 1 owed at REF.postpone_max 1); the look-ahead taken out fails it with 4 (1 and 2 cycles

@@ -218,18 +218,6 @@ KNOWN_FAIL = {
          "8-entry write queue's drains) with 36 to 43 nCK per turnaround, 29 % of column "
          "commands needing an ACT",
          r"FlTestFailure: DMA copy: data-bus utilization below the floor 0\.25"),
-    ("test_sre_at_limit", "camera-soc"):
-        ("a self-refresh entry made with a refresh at the postponement limit owed (REF_STATUS "
-         "reads REF.postpone_max in self-refresh): an interval expiring while the entry waits "
-         "for tRFC or tZQCS, or in the two cycles from its decision to its bus cycle, is "
-         "taken into self-refresh",
-         r"FlTestFailure: \d+ failures; .*SRE at cycle \d+ with \d+ refreshes postponed"),
-    ("test_sre_at_limit", "doorbell-cam"):
-        ("a self-refresh entry made with a refresh at the postponement limit owed (REF_STATUS "
-         "reads REF.postpone_max in self-refresh): an interval expiring while the entry waits "
-         "for tRFC or tZQCS, or in the two cycles from its decision to its bus cycle, is "
-         "taken into self-refresh",
-         r"FlTestFailure: \d+ failures; .*SRE at cycle \d+ with \d+ refreshes postponed"),
     ("test_bandwidth", "camera-soc"):
         ("four streams in the same four banks: the read queue holds about 3.5 lines of a stream "
          "per bank when its row opens, and tRC per row visit bounds read utilization near 0.65",

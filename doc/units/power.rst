@@ -153,9 +153,14 @@ An entry needs, besides: no work queued for the rank and hold_awake low (``fl_in
 mode-register list after a self-refresh exit). A power-down entry needs no maintenance owed
 (``fl_refresh`` maint_due: a refresh owed, the extra refresh after a self-refresh exit, a
 ZQCS). A self-refresh entry needs none of the maintenance that must come before it
-(``fl_refresh`` sre_block: the extra refresh after the last exit, a ZQCS, or a refresh at the
-postponement limit); refreshes owed below the limit go into self-refresh with the rank, frozen,
-and are paid after the exit (``doc/units/refresh.rst`` rule 2). No entry of either kind is
+(``fl_refresh`` sre_block: the extra refresh after the last exit, a ZQCS, a refresh at the
+postponement limit, or one refresh less than the limit owed with an interval expiring within
+four cycles); refreshes owed below the limit go into self-refresh with the rank, frozen,
+and are paid after the exit (``doc/units/refresh.rst`` rule 2). An SRE request waiting for its
+pick (for the tRFC of the exit's REF, the tZQCS of its ZQCS) is not shown while sre_block is
+high and is withdrawn when it rises (the rank returns to ACTIVE, the forced REF goes, the
+entry is decided again); a pick in the cycle before is acknowledged and the SRE issued. So
+no SRE is issued with a refresh at the limit owed (``test_sre_at_limit``). No entry of either kind is
 made in the first cycle back in ACTIVE after an SRX: ``fl_refresh`` sees the exit a cycle late,
 so its sre_block and maint_due for the extra refresh and the ZQCS rise only in the second.
 So a rank gets at least one REF between a self-refresh exit and the next entry (JESD79-4

@@ -26,7 +26,8 @@ Calibration Commands"; the ZQ policy is this controller's own.
    self-refresh with the rank and are paid after the exit (in idle slots, or forced at the
    limit). While an SRE of the rank is requested, no idle-slot refresh of it is requested (one
    already started completes first). What must come before an entry is the extra REF after the
-   last exit (rule 3), a ZQCS owed (rule 4), a refresh at the limit (rule 7) and, in 2x and 4x,
+   last exit (rule 3), a ZQCS owed (rule 4), a refresh at the limit (rule 7; also one that
+   reaches the limit while the entry waits: no SRE is issued with P owed) and, in 2x and 4x,
    the REFs that complete a group ("Fine-granularity refresh"): with those alone, a rank woken
    for a short burst of traffic is back in self-refresh about sr_idle cycles after it (plus
    the tRFC of an idle-slot REF started before the entry request, and of at most one REF2x or
@@ -329,7 +330,11 @@ cycle: then it removes an owed refresh and the extra ones stay open.
 
 - maint_due: a refresh is owed, the extra refresh after an exit is open, a group is open, or a
   ZQCS is owed.
-- sre_block: the extra refresh is open, a group is open, a ZQCS is owed, or ref_force.
+- sre_block: the extra refresh is open, a group is open, a ZQCS is owed, ref_force, or one
+  refresh less than the limit is owed and the interval expires within the next four cycles
+  (the power manager shows an SRE only while sre_block is low and the scheduler issues it the
+  cycle after its pick, while an expiry in the SRE's own bus cycle still counts; the window is
+  formed from the registered timer, so it is two cycles wider than needed).
 - ref_req: ref_force; or a refresh is owed, no SRE of the rank is requested and the rank is in
   an idle slot (nothing of the rank queued, or at least half the limit owed, no queued entry
   of the rank a row hit and an ACT of the rank since its last REF); or the extra refresh is

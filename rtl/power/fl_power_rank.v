@@ -6,8 +6,8 @@
 // maintenance (maint_due), a self-refresh entry none of the maintenance that must precede it
 // (sre_block: refreshes owed below the postponement limit are carried into self-refresh).
 // Commands (PDE, PDX, SRE, SRX) are requested from the scheduler with req_valid/req_type and
-// complete with req_done (issued on the command bus); the scheduler closes open banks with PREA
-// before PDE and SRE, and fl_bank enforces tCKE, tXP, tCKESR, tXS and tXSDLL.
+// complete with req_done (issued); an SRE not yet picked is withdrawn when sre_block rises.
+// The scheduler precedes PDE and SRE by PREA; fl_bank enforces tCKE, tXP, tCKESR, tXS, tXSDLL.
 // Self-refresh entry and exit are bracketed by the DFI low-power handshake, owned by fl_power:
 // lp_ok says the PHY released the interface and the clock has run for tCKSRX (exit allowed).
 // Latency: an exit request reaches the scheduler in the cycle after the demand is seen (from
@@ -124,8 +124,15 @@ module fl_power_rank (
                 end
             end
             R_SR_ENTER: begin
+                // Withdrawn, not shown, when maintenance that must precede the entry becomes
+                // owed while the SRE waits for its pick (a refresh reaching the limit during
+                // the tRFC of the exit's REF or the tZQCS of its ZQCS): the forced REF goes
+                // and the entry is decided again. A pick in the cycle before is acknowledged
+                // now (req_done) and the SRE is issued.
                 if (req_done) begin
                     state_next = R_SR;
+                end else if (sre_block) begin
+                    state_next = R_ACTIVE;
                 end
             end
             R_SR: begin
@@ -166,7 +173,7 @@ module fl_power_rank (
                 req_type  = `FL_ROW_PDX;
             end
             R_SR_ENTER: begin
-                req_valid = 1'b1;
+                req_valid = !sre_block;
                 req_type  = `FL_ROW_SRE;
             end
             R_SR_EXIT: begin

@@ -11,13 +11,13 @@
 // its last REF; or a group open (2x, 4x: REFs since the last mode change not a multiple of
 // 1 << mode, JESD79-4 "Changing Refresh Rate") and nothing of the rank queued. maint_due (to
 // fl_power, no power-down): a refresh owed, extra or of an open group, or a ZQCS owed.
-// sre_block (no self-refresh entry): the extra ones, an open group, a ZQCS or a refresh at the
-// limit. ZQ: a ZQCS after REF.zq_interval refreshes (0 or 1: every one) and after every exit,
-// while CTRL.zq_en (the one after an exit once nothing of the rank is queued). Mode: interval
-// tREFI >> mode, 1 << mode extra REFs after an exit, owed counts converted at a change.
-// Latency: outputs registered; a REF in cycle t lowers ref_req and maint_due (nothing more
-// owed) in t+1; a queued row hit (or, with no ACT since the REF, any queued entry) in t lowers
-// an unforced ref_req in t+1; ev_refresh one cycle after the REF.
+// sre_block (no self-refresh entry): the extra ones, an open group, a ZQCS, a refresh at the
+// limit, or one below it with an expiry within four cycles. ZQ: a ZQCS after REF.zq_interval
+// refreshes (0 or 1: every one) and after every exit, while CTRL.zq_en (after an exit once
+// nothing of the rank is queued). Mode: interval tREFI >> mode, 1 << mode extra REFs after an
+// exit, owed counts converted at a change.
+// Latency: outputs registered; a REF in t lowers ref_req and maint_due, and raises ev_refresh,
+// in t+1; a queued row hit (or, no ACT since the REF, any entry) lowers an unforced ref_req.
 `include "fl_defs.vh"
 module fl_refresh #(
     parameter integer NUM_RANKS = 2,
@@ -84,6 +84,8 @@ module fl_refresh #(
     localparam [GRP_W-1:0] GRP_ONE = 2'd1;
     localparam [FW-1:0] REFI_MIN = 16'd4;
     localparam [ACC_W-1:0] ACC_STEP = 17'd4;
+    // An expiry in this cycle or the next three: acc_reg + 4 x ACC_STEP reaches the interval.
+    localparam [ACC_W-1:0] ACC_AHEAD = 17'd16;
     localparam [ACC_W-1:0] ZQ_ONE = 17'd1;
 
     initial begin
@@ -104,6 +106,7 @@ module fl_refresh #(
         {2'b00, POSTPONE_LIMIT} : {2'b00, cfg_ref_postpone_max};
     reg  [FW-1:0] refi_reg;
     reg  [PEND_W-1:0] force_at_reg;
+    reg  [PEND_W-1:0] force_at_m1_reg;  // force_at_reg - 1 (force_at_reg is at least 1)
     reg  [PEND_W-1:0] slot_at_reg;
     reg  [PEND_W-1:0] start_pend_reg;
     reg  [EXTRA_W-1:0] extra_num_reg;
@@ -122,9 +125,11 @@ module fl_refresh #(
     wire [PEND_W-1:0] slot_at_c = force_at_c >> 1;
     always @(posedge clk) begin
         if (cfg_ref_postpone_max == 4'd0) begin
-            force_at_reg <= PEND_ONE;
+            force_at_reg    <= PEND_ONE;
+            force_at_m1_reg <= {PEND_W{1'b0}};
         end else begin
-            force_at_reg <= force_at_c;
+            force_at_reg    <= force_at_c;
+            force_at_m1_reg <= force_at_c - PEND_ONE;
         end
         slot_at_reg <= (slot_at_c == {PEND_W{1'b0}}) ? PEND_ONE : slot_at_c;
         start_pend_reg <= (cfg_ref_postpone_max == 4'd0) ? PEND_ONE : {PEND_W{1'b0}};
@@ -378,6 +383,15 @@ module fl_refresh #(
             // ACT of it since its last REF (set by the exit: the first goes under tXSDLL,
             // before the first ACT).
             wire force_next = pend_next >= force_at_reg;
+            // One refresh less than the limit owed with an expiry at most four cycles ahead:
+            // no SRE is shown from the next cycle on. The scheduler picks a shown SRE in cycle
+            // t and issues it in t + 1, and an expiry in the SRE's own bus cycle still counts,
+            // so an SRE picked in the two cycles before an expiry would take the limit into
+            // self-refresh (refresh page, rule 2). Formed from registers (acc_reg, not
+            // acc_next), hence the window of four cycles for the two needed.
+            wire acc_ahead = (acc_reg + ACC_AHEAD) >= {1'b0, refi_reg};
+            wire limit_ahead_next = run_c && !in_sr && acc_ahead &&
+                (pend_next >= force_at_m1_reg);
             wire owed_next = pend_next != {PEND_W{1'b0}};
             wire extra_open_next = (extra_next != {EXTRA_W{1'b0}});
             // An open group is completed in an idle slot, also while an SRE of the rank is
@@ -426,8 +440,8 @@ module fl_refresh #(
                     force_reg  <= force_next;
                     req_reg    <= force_next || idle_ref_next || extra_ref_next || grp_ref_next;
                     due_reg    <= due_next || zq_owed_next;
-                    sre_block_reg <= force_next || extra_open_next || grp_open_next ||
-                        zq_owed_next;
+                    sre_block_reg <= force_next || limit_ahead_next || extra_open_next ||
+                        grp_open_next || zq_owed_next;
                     zq_cnt_reg <= zq_cnt_next;
                     zq_req_reg <= zq_req_next;
                     zq_owed_reg <= zq_owed_next;
