@@ -683,9 +683,9 @@ port_stop has risen again): gap 0 denied at PWR0.q_timeout with nothing outstand
 configurations; it passes since.
 
 ``test_sre_at_limit`` failed at both configurations on the RTL before ``fl_refresh``'s
-look-ahead (sre_block also for one refresh less than the limit owed with an expiry within four
-cycles) and ``fl_power_rank``'s withdrawal (an SRE not yet picked is not shown while sre_block
-is high and withdrawn when it rises): entries with REF.postpone_max owed (REF_STATUS P in
+look-ahead (sre_block also for one refresh less than the limit owed with an expiry within five
+cycles) and ``fl_power_rank``'s withdrawal (an SRE not yet picked is not shown from the cycle
+after sre_block rises, and withdrawn then): entries with REF.postpone_max owed (REF_STATUS P in
 self-refresh, equal to the test's count). doorbell-cam: 32 such SREs, 1 to 3 cycles after an expiry in the idle cases, 3 to 32 in the
 tZQCS wait after a wake's reads, 16 and 17 in the tRFC wait of a quiesce after an exit.
 camera-soc: 45, the same and rank 1's SREs 3 to 72 cycles after an expiry in the tRFC wait and

@@ -155,11 +155,13 @@ mode-register list after a self-refresh exit). A power-down entry needs no maint
 ZQCS). A self-refresh entry needs none of the maintenance that must come before it
 (``fl_refresh`` sre_block: the extra refresh after the last exit, a ZQCS, a refresh at the
 postponement limit, or one refresh less than the limit owed with an interval expiring within
-four cycles); refreshes owed below the limit go into self-refresh with the rank, frozen,
-and are paid after the exit (``doc/units/refresh.rst`` rule 2). An SRE request waiting for its
-pick (for the tRFC of the exit's REF, the tZQCS of its ZQCS) is not shown while sre_block is
-high and is withdrawn when it rises (the rank returns to ACTIVE, the forced REF goes, the
-entry is decided again); a pick in the cycle before is acknowledged and the SRE issued. So
+five cycles); refreshes owed below the limit go into self-refresh with the rank, frozen,
+and are paid after the exit (``doc/units/refresh.rst`` rule 2). An SRE request is shown only
+while sre_block was low in the cycle before (from registers: no path from ``fl_refresh`` to
+the scheduler's pick); one waiting for its pick (for the tRFC of the exit's REF, the tZQCS of
+its ZQCS) is withdrawn in the cycle after sre_block rises (the rank returns to ACTIVE, the
+forced REF goes, the entry is decided again); a pick in the cycle before is acknowledged then
+and the SRE issued. So
 no SRE is issued with a refresh at the limit owed (``test_sre_at_limit``). No entry of either kind is
 made in the first cycle back in ACTIVE after an SRX: ``fl_refresh`` sees the exit a cycle late,
 so its sre_block and maint_due for the extra refresh and the ZQCS rise only in the second.

@@ -331,10 +331,11 @@ cycle: then it removes an owed refresh and the extra ones stay open.
 - maint_due: a refresh is owed, the extra refresh after an exit is open, a group is open, or a
   ZQCS is owed.
 - sre_block: the extra refresh is open, a group is open, a ZQCS is owed, ref_force, or one
-  refresh less than the limit is owed and the interval expires within the next four cycles
-  (the power manager shows an SRE only while sre_block is low and the scheduler issues it the
-  cycle after its pick, while an expiry in the SRE's own bus cycle still counts; the window is
-  formed from the registered timer, so it is two cycles wider than needed).
+  refresh less than the limit is owed and the interval expires within the next five cycles
+  (the power manager shows an SRE only while sre_block was low in the cycle before, the
+  scheduler issues it the cycle after its pick, and an expiry in the SRE's own bus cycle still
+  counts, so sre_block must be high from two cycles before the expiry; formed from the
+  registered timer and registered, that takes four cycles, and five leave one to spare).
 - ref_req: ref_force; or a refresh is owed, no SRE of the rank is requested and the rank is in
   an idle slot (nothing of the rank queued, or at least half the limit owed, no queued entry
   of the rank a row hit and an ACT of the rank since its last REF); or the extra refresh is

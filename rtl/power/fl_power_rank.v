@@ -6,7 +6,7 @@
 // maintenance (maint_due), a self-refresh entry none of the maintenance that must precede it
 // (sre_block: refreshes owed below the postponement limit are carried into self-refresh).
 // Commands (PDE, PDX, SRE, SRX) are requested from the scheduler with req_valid/req_type and
-// complete with req_done (issued); an SRE not yet picked is withdrawn when sre_block rises.
+// complete with req_done (issued); an SRE not yet picked is withdrawn when sre_block rose.
 // The scheduler precedes PDE and SRE by PREA; fl_bank enforces tCKE, tXP, tCKESR, tXS, tXSDLL.
 // Self-refresh entry and exit are bracketed by the DFI low-power handshake, owned by fl_power:
 // lp_ok says the PHY released the interface and the clock has run for tCKSRX (exit allowed).
@@ -70,6 +70,9 @@ module fl_power_rank (
     // (the extra REF and the ZQCS now owed) rise only in the second cycle; no entry is made in
     // the first (JESD79-4 "Self-Refresh Operation": a REF between an exit and the next entry).
     reg  sr_exit_reg;
+    // sre_block of the cycle before: the SRE request is shown only while it is low, from
+    // registers only (fl_refresh raises sre_block early enough for that, see there).
+    reg  sre_block_seen_reg;
     wire entry_ok = enable && !pending && !wake && !hold_awake && !sr_exit_reg;
     wire pd_ok = entry_ok && !maint_due;
     wire sr_ok = entry_ok && !sre_block;
@@ -124,14 +127,13 @@ module fl_power_rank (
                 end
             end
             R_SR_ENTER: begin
-                // Withdrawn, not shown, when maintenance that must precede the entry becomes
-                // owed while the SRE waits for its pick (a refresh reaching the limit during
-                // the tRFC of the exit's REF or the tZQCS of its ZQCS): the forced REF goes
-                // and the entry is decided again. A pick in the cycle before is acknowledged
-                // now (req_done) and the SRE is issued.
+                // Withdrawn when maintenance that must precede the entry became owed while
+                // the SRE waited for its pick (sre_block seen in the cycle before: not shown
+                // in this one): the forced REF goes and the entry is decided again. A pick in
+                // the cycle before is acknowledged now (req_done) and the SRE is issued.
                 if (req_done) begin
                     state_next = R_SR;
-                end else if (sre_block) begin
+                end else if (sre_block_seen_reg) begin
                     state_next = R_ACTIVE;
                 end
             end
@@ -151,11 +153,13 @@ module fl_power_rank (
 
     always @(posedge clk) begin
         if (rst) begin
-            state_reg   <= R_ACTIVE;
-            sr_exit_reg <= 1'b0;
+            state_reg          <= R_ACTIVE;
+            sr_exit_reg        <= 1'b0;
+            sre_block_seen_reg <= 1'b0;
         end else begin
-            state_reg   <= state_next;
-            sr_exit_reg <= (state_reg == R_SR_EXIT) && req_done;
+            state_reg          <= state_next;
+            sr_exit_reg        <= (state_reg == R_SR_EXIT) && req_done;
+            sre_block_seen_reg <= sre_block;
         end
     end
 
@@ -173,7 +177,7 @@ module fl_power_rank (
                 req_type  = `FL_ROW_PDX;
             end
             R_SR_ENTER: begin
-                req_valid = !sre_block;
+                req_valid = !sre_block_seen_reg;
                 req_type  = `FL_ROW_SRE;
             end
             R_SR_EXIT: begin

@@ -12,7 +12,7 @@
 // 1 << mode, JESD79-4 "Changing Refresh Rate") and nothing of the rank queued. maint_due (to
 // fl_power, no power-down): a refresh owed, extra or of an open group, or a ZQCS owed.
 // sre_block (no self-refresh entry): the extra ones, an open group, a ZQCS, a refresh at the
-// limit, or one below it with an expiry within four cycles. ZQ: a ZQCS after REF.zq_interval
+// limit, or one below it with an expiry within five cycles. ZQ: a ZQCS after REF.zq_interval
 // refreshes (0 or 1: every one) and after every exit, while CTRL.zq_en (after an exit once
 // nothing of the rank is queued). Mode: interval tREFI >> mode, 1 << mode extra REFs after an
 // exit, owed counts converted at a change.
@@ -84,8 +84,8 @@ module fl_refresh #(
     localparam [GRP_W-1:0] GRP_ONE = 2'd1;
     localparam [FW-1:0] REFI_MIN = 16'd4;
     localparam [ACC_W-1:0] ACC_STEP = 17'd4;
-    // An expiry in this cycle or the next three: acc_reg + 4 x ACC_STEP reaches the interval.
-    localparam [ACC_W-1:0] ACC_AHEAD = 17'd16;
+    // An expiry in this cycle or the next four: acc_reg + 5 x ACC_STEP reaches the interval.
+    localparam [ACC_W-1:0] ACC_AHEAD = 17'd20;
     localparam [ACC_W-1:0] ZQ_ONE = 17'd1;
 
     initial begin
@@ -383,12 +383,13 @@ module fl_refresh #(
             // ACT of it since its last REF (set by the exit: the first goes under tXSDLL,
             // before the first ACT).
             wire force_next = pend_next >= force_at_reg;
-            // One refresh less than the limit owed with an expiry at most four cycles ahead:
-            // no SRE is shown from the next cycle on. The scheduler picks a shown SRE in cycle
-            // t and issues it in t + 1, and an expiry in the SRE's own bus cycle still counts,
-            // so an SRE picked in the two cycles before an expiry would take the limit into
-            // self-refresh (refresh page, rule 2). Formed from registers (acc_reg, not
-            // acc_next), hence the window of four cycles for the two needed.
+            // One refresh less than the limit owed with an expiry within five cycles. The power
+            // manager shows an SRE only while sre_block was low in the cycle before, the
+            // scheduler issues a shown SRE the cycle after its pick, and an expiry in the SRE's
+            // own bus cycle still counts: an SRE shown in the two cycles before an expiry
+            // would take the limit into self-refresh (refresh page, rule 2). So sre_block is
+            // high from two cycles before the expiry: formed from acc_reg (not acc_next) and
+            // registered, that takes a window of four cycles; five leave one to spare.
             wire acc_ahead = (acc_reg + ACC_AHEAD) >= {1'b0, refi_reg};
             wire limit_ahead_next = run_c && !in_sr && acc_ahead &&
                 (pend_next >= force_at_m1_reg);
