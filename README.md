@@ -303,41 +303,6 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
   before its next line is queued). Before the scheduler bounded its row-hit protection the
   copy ran at 0.85 bytes per cycle (reads waiting about 2,000 cycles for a row held open by
   write hits).
-- `test_sre_at_limit` (both configurations): self-refresh entries are made with a refresh at
-  the postponement limit owed (REF_STATUS reads REF.postpone_max for the rank in self-refresh,
-  at REF.postpone_max 1, 2 and 8), against the refresh page's rule 2 (a refresh at the limit
-  comes before an entry); the test's count from the command record and REF_STATUS agree at
-  every entry. JESD79-4 ("Refresh Command") allows an entry with eight postponed and the exit's
-  forced REF pays it, so the device model's deadline check passes. Localized with probe copies
-  of `fl_refresh`, `fl_power_rank` and `fl_sched_maint` (doorbell-cam, seed 821), two windows:
-  - `fl_power_rank` leaves R_SR_ENTER only by its acknowledge. An interval that expires while
-    the entry waits for tRFC of the exit's extra REF or tZQCS of the exit's ZQCS raises
-    ref_force and sre_block, but the request stays shown, `fl_sched_maint` starts no REF for
-    a rank whose rank_block is high (every state but active), and the row pick takes the
-    power request ahead of maintenance, so the SRE goes when tRFC or tZQCS ends. A quiesce
-    soon after an exit (the case first seen in a diagnostic run of `test_quiesce_zq_owed`):
-    entry decided in cycle 98240 after the extra REF with 1 owed (REF.postpone_max 2), expiry
-    in 98363 (owed 2, ref_force and sre_block high from 98364, ref_go low), SRE on the DFI in
-    98380. After a wake's reads: decided after the ZQCS at 113103 with 7 owed (limit 8), expiry
-    in 113132, SRE picked in 113133, on the DFI in 113135.
-  - With nothing to wait for, the decision is two cycles before the SRE's bus cycle, and the
-    interval timer runs in that bus cycle (it holds from the cycle after): an expiry in one of
-    the three is taken into self-refresh. sr_idle reached in cycle 16077 (sre_block low),
-    request shown and picked in 16078, SRE on the bus in 16079, expiry in 16079, owed 1 at
-    REF.postpone_max 1 from 16080 with the rank in self-refresh.
-
-  Failing SREs of the run: doorbell-cam 32 (1 to 3 cycles after an expiry in the idle cases, 3
-  to 32 in the tZQCS wait, 16 and 17 in the tRFC wait), camera-soc 45 (the same, and rank 1's
-  3 to 72 cycles after an expiry in a tRFC wait and once 71 in an idle case, not traced).
-
-  A mend tried in copies, not in `rtl/`: `fl_power_rank` shows no SRE while sre_block is high
-  and withdraws the entry to active when it rises before the pick (the forced REF then goes
-  and the entry is decided again), and `fl_refresh` raises sre_block also for an expiry in the
-  next two cycles with one refresh less than the limit owed. `test_sre_at_limit` passes on it
-  at both configurations; with either half alone it fails at doorbell-cam (the look-ahead
-  alone: entries 3 to 28 cycles after an expiry in the tZQCS waits, 16 and 17 in the tRFC
-  waits, and one at 1; the withdrawal alone: entries 1 and 2 cycles after an expiry).
-
 Built but not landed, not built, or limits found:
 
 - `make gls` fails on this tree's netlist (commit 905c515): after the system reset `s_qactive`
@@ -355,21 +320,26 @@ Built but not landed, not built, or limits found:
   first-cycle rule after an SRX and the ZQCS order; not localized further, not mended.
 - Seed sweep (`dv/run.py -t test_state_soak --seed N`, not part of `make test`): on the RTL
   before the two mends of the self-refresh entry below, doorbell-cam seeds 1001 to 1200 and
-  camera-soc 1001 to 1020 were run; doorbell-cam 1008, 1018 and 1199 fail in the device model
-  with an SRX 576 nCK after a REF under a newly applied timing set whose tRFC is 600 nCK (the
-  REF waited the old set's 560 before the SRE; the apply takes effect at that SRE). JESD79-4
-  ("Refresh Command", "Self-Refresh Operation") does not say which set's tRFC binds there, and
-  the model accepts the SRE at the old one, so the case is not decided (the earlier doorbell-cam
-  722 failure was this case). The sweep also found the grant monitor taking a burst issued
-  after a port reset for a drained one (mended in the testbench; likely the earlier 721
-  failure, not confirmed on that seed's old schedule) and two RTL defects, mended: an SRE in
-  the first cycle after an SRX with no REF between them (camera-soc 1006), and a ZQCS owed
-  after an exit waiting behind the owed refreshes below the limit, so a quiesce soon after a
-  wake was denied (camera-soc `test_rready_hold_lp` seeds 2001, 2002). Repeated on the mended
-  RTL (before the port's stop re-arming of commit 905c515): camera-soc `test_rready_hold_lp` 2001 to 2008,
+  camera-soc 1001 to 1020 were run; doorbell-cam 1008, 1018 and 1199 failed in the device
+  model with an SRX 576 nCK after a REF under a timing set applied at the SRE between them,
+  whose tRFC is 600 nCK (the REF waited the old set's 560 before the SRE). Decided for the
+  controller, and the device model changed: JESD79-4 "Self-Refresh Operation" asks for every
+  timing of earlier operations, tRFC among them, to be met before the SRE, so those rules are
+  checked at the SRE under the set in force there, and none measures a command before the SRE
+  against the SRX or later; tCKSRX, tXS and tXSDLL bind from the SRX under the set in force
+  then (model unit test `test_timing_set_across_self_refresh`; the text was read in a vendor
+  datasheet that follows JESD79-4's section titles, not in JESD79-4 itself). The three seeds
+  pass now. The soak's alternate timing set raises tRFC to 600 nCK and keeps tXS at 576, a
+  pair no device has (tXS is tRFC + 10 ns); not changed. The sweep also found the grant
+  monitor taking a burst issued after a port reset for a drained one (mended in the
+  testbench) and two RTL defects, mended: an SRE in the first cycle after an SRX with no REF
+  between them (camera-soc 1006), and a ZQCS owed after an exit waiting behind the owed
+  refreshes below the limit, so a quiesce soon after a wake was denied (camera-soc
+  `test_rready_hold_lp` seeds 2001, 2002). Repeated on the mended RTL (before the port's stop
+  re-arming of commit 905c515): camera-soc `test_rready_hold_lp` 2001 to 2008,
   `test_state_soak` 1001 to 1016, `test_random` and `test_reset_traffic` 3001 to 3004,
   doorbell-cam `test_rready_hold_lp` 2001 to 2008 and `test_state_soak` 1001 to 1060: 99 of
-  100 pass, doorbell-cam 1018 fails in the undecided tRFC case above (1008 passes there).
+  100 passed, doorbell-cam 1018 failing in the case decided above.
 - Built and not landed: clock gates of the interrupt block and the Q-channel state machines,
   the DFI datapath reading write data from the write buffer just in time for the write latency
   (line indexes instead of a 6-line FIFO of encoded lines: `fl_dfi_wr` 2,822 to 714 flop bits
