@@ -563,7 +563,8 @@ test_state_soak          the states above mixed (also ``test_state_soak_b``, the
                          port's first write after its reset to a scratch line, so that the grant
                          monitor's write drain is unambiguous), RREADY or BREADY held 300
                          to 4000 cycles, row-hit windows (refresh to its limit, tREFI 1600 nCK,
-                         extended until REF_STATUS shows the limit), the scrubber, and shadow timing
+                         extended until REF_STATUS's value, sampled every cycle, shows the limit),
+                         the scrubber, and shadow timing
                          sets applied at self-refresh (a gap forced if none comes), each at a random
                          cycle and length, overlapping; some quiesces requested inside a
                          RREADY/BREADY hold (denials) or inside a row-hit window once refreshes are
@@ -1504,6 +1505,20 @@ doorbell-cam, 27,000 to 39,000 cycles and 240 to 590 s at camera-soc.
   port idle, and a seed whose resets all did so failed "no port reset with transactions open"
   (doorbell-cam seed 1012, camera-soc seed 1006: every reset inside a gap). The event now waits
   until its port has a transaction open outside a gap (at most 8,000 cycles).
+- Found in the test and fixed: the row-hit window judged the refresh limit from REF_STATUS
+  read over APB, one sampled cycle per poll every 72 to 108 cycles, while the count stays at
+  the limit only from the interval's expiry to the forced REF (refresh unit page, rule 7:
+  about 12 core cycles at doorbell-cam). doorbell-cam seed 1226 (REF.postpone_max 2) failed
+  "refresh never at the postponement limit 2 in a row-hit window": both windows ran to four
+  times their length, and a probe of ``fl_refresh`` showed the count at the limit 17 times in
+  them (from cycle 20405 in the first; 16 intervals from 23605 to 32891 in the second), each
+  forced REF 11 to 16 cycles after the expiry, none of them at a poll's sampled cycle (about
+  12 cycles after the read's start, fitted to all 260 polls of the run). The window now samples the value REF_STATUS returns
+  (``fl_ddrc_cmd``'s registered owed counts) every core cycle; seed 1226 passes (the limit in
+  12 cycles of the first window, 132 of the second). Planted: ``fl_refresh`` taking an
+  unforced REF from half the limit with row hits queued (``!hit_pend`` dropped from the idle
+  slot): doorbell-cam seeds 1226 and 721 fail "refresh never at the postponement limit" (0
+  cycles at the limit in each window).
 
 Planted faults of the soak (copies, ``dv/run.py --replace``, doorbell-cam, seeds 721 and 722):
 

@@ -2,12 +2,18 @@
 refresh limit is seen. Every port reads (FIXED bursts) and writes the lines of one row of a
 bank of its own (FlSoakTraffic.row_hits), so that row hits stay queued and an unforced refresh
 finds no idle slot: refresh reaches its postponement limit and is forced (refresh unit page,
-"Placement" and rule 7). Whether the limit was reached is read from the design's REF_STATUS
-(postponed refreshes per rank, register map), polled every POLL cycles in the window: a state
-observed, not a value checked (the device model checks every refresh deadline
-independently). The device model's own owed count at each REF in the window is logged beside
-it (JESD79-4 "Refresh Command"; it credits the extra REF after each self-refresh exit as
-pulled in, so it reads lower than the design's count after exits). A gap and a row-hit window
+"Placement" and rule 7). Whether the limit was reached is read from the value the design's
+REF_STATUS returns (postponed refreshes per rank, register map: the registered owed counts of
+the command side, fl_ddrc_cmd's ref_pending_reg), sampled every core cycle of the window: a
+state observed, not a value checked (the device model checks every refresh deadline
+independently). The count is at the limit only from the interval's expiry to the forced REF
+(rule 7: the rank's banks precharged, then the REF; about 12 core cycles at doorbell-cam), and
+a REF_STATUS read over APB samples the register in one cycle of a poll every 70 to 110
+cycles, so a window can pass the limit many times unseen by the polls. REF_STATUS is still
+polled every POLL cycles (its largest value is logged, and the quiesce below is started from
+it). The device model's own owed count at each REF in the window is logged beside it
+(JESD79-4 "Refresh Command"; it credits the extra REF after each self-refresh exit as pulled
+in, so it reads lower than the design's count after exits). A gap and a row-hit window
 exclude each other (the gap's lock): both set the traffic's mode. With probability QCH_PROB a
 controller quiesce (the test's quiesce event, its checks included) is requested once
 REF_STATUS shows max(1, limit - 1) owed, so that the ranks enter self-refresh with refreshes
@@ -15,7 +21,7 @@ owed and the window's row hits, after the wake, drive the count to the limit aga
 frozen count (refresh unit page, rule 2)."""
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from dv.model import fl_regmap as rm
 
@@ -39,6 +45,7 @@ class FlEvRowHits(FlSoakEvent):
         self.quiesces = 0
         self.at_limit = 0
         self.found = []            # owed count at each REF in a window (device model)
+        self._seen = 0             # cycles of the window with REF_STATUS's value at the limit
         test.dev.listeners.append(self._on_cmd)
 
     def _on_cmd(self, e):
@@ -59,26 +66,44 @@ class FlEvRowHits(FlSoakEvent):
         async with self.running(target) as c0:
             n0 = len(self.found)
             self.traffic.row_hits = True
-            # At least `length` cycles; longer, up to EXTEND times that, until the limit is
-            # seen (an event that stops or holds ports in the window gives refresh idle slots).
-            while (t.now_cycles() < c0 + length
-                   or (not polls_at_limit and t.now_cycles() < c0 + EXTEND * length)):
-                await ClockCycles(t.dut.core_clk, POLL)
-                st = await t.apb.read(rm.REF_STATUS)
-                pend = max((st >> (PENDING_W * r)) & mask for r in range(ranks))
-                most = max(most, pend)
-                polls_at_limit += 1 if pend >= t.tb.postpone else 0
-                if want_qch and q is None and pend >= max(1, t.tb.postpone - 1):
-                    q = cocotb.start_soon(self.ctrl_qch.run(None, QCH_HOLD))
-                    self.quiesces += 1
-                    polls_at_limit = 0
+            self._seen = 0
+            watch = cocotb.start_soon(self._watch(ranks, mask))
+            try:
+                # At least `length` cycles; longer, up to EXTEND times that, until the limit
+                # is seen (an event that stops or holds ports in the window gives refresh idle
+                # slots).
+                while (t.now_cycles() < c0 + length
+                       or (not self._seen and t.now_cycles() < c0 + EXTEND * length)):
+                    await ClockCycles(t.dut.core_clk, POLL)
+                    st = await t.apb.read(rm.REF_STATUS)
+                    pend = max((st >> (PENDING_W * r)) & mask for r in range(ranks))
+                    most = max(most, pend)
+                    polls_at_limit += 1 if pend >= t.tb.postpone else 0
+                    if want_qch and q is None and pend >= max(1, t.tb.postpone - 1):
+                        q = cocotb.start_soon(self.ctrl_qch.run(None, QCH_HOLD))
+                        self.quiesces += 1
+                        polls_at_limit = 0
+                        self._seen = 0
+            finally:
+                watch.cancel()
             self.traffic.row_hits = False
             if q is not None:
                 await q
-        self.at_limit += 1 if polls_at_limit else 0
+        self.at_limit += 1 if self._seen else 0
         self.log.append((c0, target, f"{t.now_cycles() - c0} cycles"
                                      f"{', a quiesce in it' if q is not None else ''}, "
-                                     f"REF_STATUS largest {most} "
-                                     f"(limit {t.tb.postpone}, at it in {polls_at_limit} "
-                                     f"polls); device model's owed count at the REFs "
-                                     f"{self.found[n0:]}"))
+                                     f"REF_STATUS at the limit {t.tb.postpone} in "
+                                     f"{self._seen} cycles (polls: largest {most}, at the "
+                                     f"limit in {polls_at_limit}); device model's owed count "
+                                     f"at the REFs {self.found[n0:]}"))
+
+    async def _watch(self, ranks, mask):
+        """Cycles of the window in which the value REF_STATUS returns shows the limit for
+        some rank (self._seen; cleared with the polls' count when the quiesce starts)."""
+        t = self.test
+        reg = t.dut.u_ddrc.u_cmd.ref_pending_reg
+        while True:
+            await RisingEdge(t.dut.core_clk)
+            v = int(reg.value)
+            if max((v >> (PENDING_W * r)) & mask for r in range(ranks)) >= t.tb.postpone:
+                self._seen += 1

@@ -35,3 +35,7 @@ public_flat_rw -module "fl_scrub" -var "rd_req_valid"
 public_flat_rw -module "fl_scrub" -var "rd_req_ready"
 public_flat_rw -module "fl_scrub" -var "rsp_valid"
 public_flat_rw -module "fl_scrub" -var "wr_req_valid"
+// Owed refresh counts of the command side, the value REF_STATUS returns: the soak's row-hit
+// windows sample it every cycle, as the count stays at the postponement limit only from the
+// interval's expiry to the forced REF (refresh unit page, rule 7), shorter than an APB poll.
+public_flat_rw -module "fl_ddrc_cmd" -var "ref_pending_reg"
