@@ -1519,6 +1519,18 @@ doorbell-cam, 27,000 to 39,000 cycles and 240 to 590 s at camera-soc.
   unforced REF from half the limit with row hits queued (``!hit_pend`` dropped from the idle
   slot): doorbell-cam seeds 1226 and 721 fail "refresh never at the postponement limit" (0
   cycles at the limit in each window).
+- Found in the test and fixed: two port resets of one port back to back (the second event took
+  the port's lock in the cycle the first restarted the port's traffic loop) cancelled the new
+  loop's sequence inside the hand-over of its first burst to the driver: pyuvm's driver had
+  taken the item in get_next_item and waits for its finish_item, so port 0's driver stopped for
+  good, every later sequence of the port waited in start_item with nothing outstanding, the
+  next traffic gap waited for the port without end, and the test failed at its watchdog
+  ("test did not finish in 280000 core cycles; 0 transactions outstanding", doorbell-cam seed
+  1307: resets of port 0 at cycles 15119 and 15135, the driver's item the whole-line write to
+  the scratch line 0x80000 from cycle 15135 on; the DUT's AXI channels idle). The traffic's halt
+  now waits for a hand-over in progress (no simulated time) and starts no new one; the burst
+  handed over is open at the reset and lost by rule. Seed 1307 passes (the second reset: 1
+  open, 1 lost); seeds without the race give the same DRAM command counts as before.
 
 Planted faults of the soak (copies, ``dv/run.py --replace``, doorbell-cam, seeds 721 and 722):
 

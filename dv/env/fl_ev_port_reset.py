@@ -42,13 +42,14 @@ class FlEvPortReset(FlSoakEvent):
             await ClockCycles(t.dut.core_clk, POLL)
             waited += POLL
         async with self.running(p) as c0:
-            self.traffic.halt(p)
+            handed = await self.traffic.halt(p)
             open_n = self._open(p)
             lost = await t.port_reset(p, length)
             if not self.traffic.stop:
                 self.traffic.restart(p, fresh=True)
         self.lost += lost
         self.under_traffic += 1 if open_n else 0
+        note = "; the halt waited for a hand-over to the driver" if handed else ""
         self.log.append((c0, p, f"{open_n} open, {lost} lost (waited {waited} cycles for "
-                                f"an open transaction)"))
+                                f"an open transaction{note})"))
         return lost

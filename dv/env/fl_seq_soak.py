@@ -10,8 +10,16 @@ between bursts. Two kinds of bursts, by the traffic's row_hits flag at the momen
   a DRAM read of the line: AXI port unit page, "Read path"), or a whole-line INCR write of
   random data to one, as in FlSeqRowHits.
 With fresh_line set, the first write of the sequence is a whole-line write to that line (the
-first write after a port reset: see FlSoakTraffic.restart)."""
+first write after a port reset: see FlSoakTraffic.restart).
 
+The hand-over of a burst to the driver (start_item to finish_item) is marked (handing, handed):
+pyuvm's driver, once it has taken an item in get_next_item, waits for that item's finish_item,
+so a sequence cancelled inside the hand-over leaves the port's driver waiting for ever and every
+later sequence of the port waiting in start_item. FlSoakTraffic.halt sets halt_req and waits
+for a hand-over in progress to end; with halt_req set no new one starts (the sequence waits
+there to be cancelled)."""
+
+from cocotb.triggers import Event
 from pyuvm import uvm_sequence
 
 from dv.model.fl_axi_txn import FIXED
@@ -39,6 +47,9 @@ class FlSeqSoak(uvm_sequence):
         self.max_len = max_len
         self.fresh_line = fresh_line
         self.n = 0
+        self.handing = False       # between start_item and the end of finish_item
+        self.handed = Event()      # set at the end of each hand-over
+        self.halt_req = False      # set by FlSoakTraffic.halt: no further hand-over
 
     def random_burst(self, kind):
         r = self.gen.rnd
@@ -80,9 +91,14 @@ class FlSeqSoak(uvm_sequence):
             while len(out) >= (self.row_window if rows else self.window):
                 await out[0].done.wait()
                 out.pop(0)
+            if self.halt_req:
+                await Event().wait()       # cancelled here by FlSoakTraffic.halt
             it = FlAxiItem("item", b)
+            self.handing = True
             await self.start_item(it)
             await self.finish_item(it)
+            self.handing = False
+            self.handed.set()
             out.append(b)
             self.n += 1
         for o in out:

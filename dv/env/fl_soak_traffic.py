@@ -2,7 +2,10 @@
 row_hits is set, reads and writes to the lines of one row of a bank of the port's own (which
 keeps row hits queued so that refresh reaches its postponement limit). While gap is set the
 sequences end once their bursts have completed and no new one starts, so the controller goes
-idle. A port's loop can be stopped (cancelled, for a port reset) and restarted. Completed
+idle. A port's loop can be stopped (cancelled, for a port reset) and restarted; it is not
+cancelled inside the hand-over of a burst to the driver (FlSeqSoak: that would leave the
+port's driver waiting for ever): halt waits for a hand-over in progress, which takes no
+simulated time, and the burst handed over is then open at the reset (lost by rule). Completed
 bursts are counted per port (scoreboard listener) for the progress watchdog.
 
 After a port reset the grant monitor keeps the port's pieces not granted by then in a drain
@@ -33,6 +36,7 @@ class FlSoakTraffic:
         self.stop = False
         self.idle = [False] * n
         self.tasks = [None] * n
+        self.seqs = [None] * n        # per port: the sequence its loop runs
         self.done = [0] * n
         self.restarts = [0] * n
         test.sb.listeners.append(self._on_done)
@@ -44,16 +48,29 @@ class FlSoakTraffic:
         for p in range(len(self.tasks)):
             self.restart(p)
 
-    def halt(self, p):
-        """Cancels the loop of port p (before a port reset)."""
-        if self.tasks[p] is not None:
-            self.tasks[p].cancel()
-            self.tasks[p] = None
+    async def halt(self, p):
+        """Cancels the loop of port p (before a port reset), outside a hand-over of a burst to
+        the driver; returns True if it waited for one."""
+        task, seq = self.tasks[p], self.seqs[p]
+        self.tasks[p] = None
+        self.seqs[p] = None
+        if task is None:
+            return False
+        waited = False
+        if seq is not None and not task.done():
+            seq.halt_req = True
+            if seq.handing:
+                seq.handed.clear()
+                await seq.handed.wait()
+                waited = True
+        task.cancel()
+        return waited
 
     def restart(self, p, fresh=False):
-        """(Re)starts the loop of port p; fresh: after a port reset (first write to a scratch
-        line)."""
-        self.halt(p)
+        """(Re)starts the loop of port p, which is not running (start, or after halt); fresh:
+        after a port reset (first write to a scratch line)."""
+        if self.tasks[p] is not None:
+            raise RuntimeError(f"soak traffic: restart of port {p} while its loop runs")
         line = None
         if fresh:
             lb = self.test.cfg.LINE_BYTES
@@ -85,6 +102,7 @@ class FlSoakTraffic:
             seq = FlSeqSoak("soak", gen=t.gen, port=p, traffic=self, regions=self.regions[p],
                             row_lines=self.row_lines[p], urgent_prob=self.urgent_prob, ids=ids,
                             fresh_line=fresh_line)
+            self.seqs[p] = seq
             await seq.start(seqr)
             fresh_line = seq.fresh_line
         self.idle[p] = True
