@@ -372,7 +372,33 @@ the RTL of commit 56b78ac (the sign-off scripts changed after it, the RTL did no
    about 6 hours at the load of that run. Placement of 600,000 cells needs about 18 GB, which
    does not fit beside the two layout runs on this 23 GB machine. Not started.
 
-``make pnr`` on the RTL of this tree (doorbell-cam, the budgets and constraints of this tree, NUM_CORES=1 to 3)
+``make pnr`` on the RTL of this tree (doorbell-cam, the budgets and constraints of this tree)
+   Sixth attempt. This tree changes the RTL of ``fl_refresh`` and ``fl_power`` (no
+   self-refresh entry with a refresh at the postponement limit owed), ``fl_rob`` and
+   ``fl_dfi`` (decoded indexes reset, for ``make gls``), and ``make -C syn budgets`` moves
+   ports of ``fl_axi_port``, ``fl_dfi``, ``fl_power``, ``fl_rdq``, ``fl_regs``, ``fl_rob``,
+   ``fl_sched``, ``fl_scrub``, ``fl_wbuf`` and ``fl_wrq`` by one level (30 ps; ``fl_regs``
+   ``cfg_ref_postpone_max`` by four: ``fl_refresh`` forms ``force_at_m1_reg`` from it). Units
+   whose RTL, budget file and constraints are this tree's and whose earlier layout passes:
+   ``fl_init``, ``fl_arb``, ``fl_arb_bw``, ``fl_arb_admit``, both address mappers,
+   ``fl_bank``. ``fl_wbuf`` (the fifth attempt's placement, clock tree and global route,
+   resumed from there alone, NUM_CORES=4): detailed routing needed 20.6 GB at its peak, left
+   18,486 violations after its first pass and 4,284 after its second (48 minutes of that
+   pass), and was stopped in its third at 4,118 to free the machine for the suite; no routed
+   result. Run with this tree (NUM_CORES=2, side by side, each from a clone):
+
+   ================================ ======= ======= ========== ========== ======== ======== ====
+   Unit                             cells   flops   setup WC   setup BC   hold WC  hold BC  min
+   ================================ ======= ======= ========== ========== ======== ======== ====
+   fl_power                         1,362   221     +569.1     +810.9     +35.3    +11.6    9
+   fl_refresh                       1,279   98      +789.6     +992.2     +78.2    +17.9    9
+   ================================ ======= ======= ========== ========== ======== ======== ====
+
+   Both routed with no DRC violation and no unrouted net. The other units (``fl_regs``,
+   ``fl_dfi``, ``fl_axi_port``, ``fl_rob``, ``fl_sched``, ``fl_rdq``, ``fl_scrub``,
+   ``fl_wrq``) were not run again with this tree. The target fails.
+
+``make pnr`` on the RTL of commit 905c515 (doorbell-cam, the budgets and constraints of that tree, NUM_CORES=1 to 3)
    Fifth attempt, after the ROB's forward credit became a compare of the forward FIFO's level
    (``fl_rob``; ``make -C syn budgets`` regenerated: ``fl_wbuf`` fwd_credit, ``fl_rdq``
    fwd_req_ready and ``fl_arb_admit`` rdq_rel_fwd loosened, the other budget figures
@@ -592,7 +618,22 @@ restarted after ``make -C syn budgets``)
    after 3.5 hours (13:12 to 16:43 UTC, stopped then), so the scheduler at camera-soc has no
    timing after placement.
 
-``make gls NUM_CORES=3`` on the RTL of this tree (commit 905c515)
+``make gls`` on the RTL of this tree (commit 4c90297; later commits change no RTL)
+   PASS, run from a clone of that commit. ``make netlist``: 236,489 cells, 36,844 flops, four
+   fakeregfile_64x64. ``dv/gls/run_gls.py`` on it: after the system reset 0 of the 67 control
+   outputs are X or Z; bring-up, the write and read and the eight lines through the ROB's line
+   RAM pass against the reference model, 3,975.0 ns simulated in 151 s. The failure of commit
+   905c515 (below) was localized with probes of the gate-level run (a copy of the harness, not
+   committed) that listed the flops going from known to X after the reset: the first, three
+   cycles after it, were port 0's beat buffer count and write pointer, pushed by the ROB's
+   response valid; the flop fan-in of that valid in the netlist (traced with a script, not
+   committed) holds the 24 unwritten ROB index bits of the forward FIFO's six words and the
+   read datapath's unreset ``rd_rob_idx``, both qualified by their valid in the RTL. Both are
+   reset now (``fl_fifo_sync`` ``CTRL_W``, ``fl_dfi_rd``). A bisect from clones had pointed to
+   ``fl_power_rank`` (its first-cycle rule after an SRX taken out: PASS; the ROB credit or the
+   ZQCS order taken out: FAIL): a change of the synthesized structure elsewhere, not the cause.
+
+``make gls NUM_CORES=3`` on the RTL of commit 905c515
    FAIL, run from a clone of that commit. ``make netlist`` completed; ``dv/gls/run_gls.py``
    on it: after the system reset 2 of the 67 control outputs are X (``s_qactive`` of both
    ports, ``qactive``), and the write and read stop on an X at an AXI handshake (2,790 ns).
@@ -760,8 +801,7 @@ Not run, and why
 - ``fl_sched`` at camera-soc: synthesized and timed as a netlist (no wires), placement and the
   ``3_place`` timing not reached (the run stopped in the floorplan timing repair at -385.2). The ``*_paths.rpt`` report of ``syn/signoff_sta.tcl`` was tried on that netlist
   only.
-- ``make gls`` passes on the RTL of b780a90, this tree's RTL (see above); ``make test`` ran on
-  this tree in the ``.ci/run`` of ac65c25 (README).
+- ``make gls`` passes on this tree's RTL (see above).
 - The glue of ``fl_ddrc.v`` and its subsystems (reset and Q-channel synchronizers, clock
   gates, the boundary registers) is in no unit run.
 - The budgets are estimates from generic logic levels of the flattened top level, calibrated on

@@ -228,20 +228,22 @@ by write-queue hits below the drain watermark. Reads alone on one doorbell-cam p
 6.6 bytes per cycle, near the port's ROB cap of 8 lines over the read latency, which bounds the
 copy's read half.
 
-Verification figures (from the `.ci/run` of commit 905c515, this tree's RTL and tests, in a
-fresh clone of main with an empty HOME on this 8-core machine, 03:40 to 04:36 UTC on
-2026-12-21, beside two to three layout runs; it PASSED; later commits change documents and
-the suite's start order, `dv/sim_seconds.tsv`, only):
+Verification figures (from the `.ci/run` of commit 2263658, this tree's RTL, in a fresh clone of
+main with an empty HOME on this 8-core machine, 11:43 to 12:34 UTC on 2026-12-21, beside two
+gate-level synthesis runs and the unit budgets; every stage passed, the run's exit status was
+not recorded; later commits change the unit budgets, the soak's testbench (test_state_soak,
+test_state_soak_b, test_reset_traffic, test_port_reset_quiesce and test_smoke pass with it at
+both configurations) and documents):
 
 | Figure | Value | Make target |
 |---|---|---|
-| Top-level suite, both configurations | 203 simulations: 200 passed, 0 failed, 3 known failures; 73 model unit tests passed (41.4 min) | `make test` |
+| Top-level suite, both configurations | 205 simulations: 202 passed, 0 failed, 3 known failures; 74 model unit tests passed (36.9 min) | `make test` |
 | Write buffer unit testbench (pyuvm) | 10 of 10 (5 per configuration) | `make test` |
-| RTL line / branch / toggle coverage, both configurations merged | 99.3 % (1,967 of 1,981) / 98.7 % (1,326 of 1,344) / 96.7 % (289,031 of 298,904; no target) | `make coverage` |
+| RTL line / branch / toggle coverage, both configurations merged | 99.3 % (1,974 of 1,988) / 98.7 % (1,330 of 1,348) / 96.7 % (289,131 of 298,998; no target) | `make coverage` |
 | Test plan cover points | 104 of 104 bins hit (`fl.refresh.postponed` 0 to 8 included) | `make coverage` |
-| Formal proofs (arbiters and the per-class round robin, FIFOs, credit counter, ROB free list, Q-channel state machine, read admission) | 46 tasks, all complete proofs (1,220 s, two at a time beside the suite) | `make formal` |
-| Mutation check (30 one-line faults in copies, deliberate test bugs; drawn on commit cdd7e85, a row in every unit folder; m17 moved to the line that now holds its function) | 29 killed, 1 waived (m06), no open survivor; 838 s, three copies at a time beside the suite | `make mutants` |
-| `.ci/run` (lint, elab, test, coverage, formal, mutants) | PASSED, 55.8 min (beside layout runs) | `.ci/run` |
+| Formal proofs (arbiters and the per-class round robin, FIFOs, credit counter, ROB free list, Q-channel state machine, read admission at both configurations' sizes) | 49 tasks, all complete proofs (319 s, two at a time beside the suite) | `make formal` |
+| Mutation check (30 one-line faults in copies, deliberate test bugs; drawn on commit cdd7e85, a row in every unit folder; m17 moved to the line that now holds its function) | 29 killed, 1 waived (m06), no open survivor; 844 s, three copies at a time beside the suite | `make mutants` |
+| `.ci/run` (lint, elab, test, coverage, formal, mutants) | every stage passed, 50.4 min | `.ci/run` |
 
 What the coverage figures count (`make coverage`, from the data of `make test`, RTL files only,
 points of one source position merged over instances and configurations): line, Verilator's line
@@ -257,12 +259,13 @@ pair run side by side on the same loaded machine from builds with and without
 camera-soc.
 
 Synthesis and layout (`doc/signoff.rst` has the details and what each run used): `make pnr`
-fails: 17 of the 18 doorbell-cam units have a passing layout of this tree with its
-constraints (every net routed, no router DRC violation, setup and hold met at WC and BC);
-`fl_wbuf` (60,529 cells) has no routed result (known issues). `make synth` was not run.
-`make gls` fails on this tree's doorbell-cam netlist (known issues): started from X in
-Icarus, 2 of 67 control outputs (`s_qactive`, `qactive`) are unknown after reset; it passed on
-the netlist of commit b780a90 (`doc/signoff.rst`).
+fails: 9 of the 18 doorbell-cam units have a passing layout of this tree's RTL, budgets and
+constraints (every net routed, no router DRC violation, setup and hold met at WC and BC); 8
+passed on the RTL or budgets before this tree's changes and were not run again, and `fl_wbuf`
+(60,529 cells) has no routed result (known issues). `make synth` was not run. `make gls`
+passes on this tree's RTL (commit 4c90297; later commits change no RTL): the doorbell-cam
+netlist, 236,489 cells, started from X in Icarus, leaves reset with 0 of its 67 control
+outputs unknown, then the directed writes and reads pass against the reference model.
 Clock gating, `make -C syn clock-gating`:
 91.8 % of camera-soc's flop bits and 91.5 % of doorbell-cam's behind a gate. Line storage,
 flops or macros chosen per array by area (`doc/signoff.rst`, "RAM macros and area").
@@ -305,19 +308,6 @@ Tests that fail (KNOWN_FAIL in `dv/run.py`):
   write hits).
 Built but not landed, not built, or limits found:
 
-- `make gls` fails on this tree's netlist (commit 905c515): after the system reset `s_qactive`
-  and `qactive` are X (2 of the 67 control outputs), and the test then stops on an X at an AXI
-  handshake. Probes of the gate-level run: the port's core-side state is X after the reset
-  (the port reset handshake's `flush_ack`, the read half's outstanding count and beat count,
-  so `idle_reg` and `port_idle`), while its stop flags are known. The same RTL started from X
-  in Icarus (`dv/gls/run_gls.py --rtl`) leaves reset with every control output known, so the X
-  is the netlist's (a pessimistic X; not localized: the port's core-side state is also reset
-  by its reset handshake's acknowledge, a loop in which an X would persist), and `make gls`
-  passed on the netlist of b780a90.
-  Two bisecting runs of `make gls`: a clone of this tree with `rtl/` of b780a90 passes
-  again (0 unknown, so the flow and harness are not the cause); this tree with the port's
-  stop re-arming taken out fails the same way, so the cause is among the ROB credit, the
-  first-cycle rule after an SRX and the ZQCS order; not localized further, not mended.
 - Seed sweep (`dv/run.py -t test_state_soak --seed N`, not part of `make test`): on the RTL
   before the two mends of the self-refresh entry below, doorbell-cam seeds 1001 to 1200 and
   camera-soc 1001 to 1020 were run; doorbell-cam 1008, 1018 and 1199 failed in the device
@@ -339,7 +329,23 @@ Built but not landed, not built, or limits found:
   re-arming of commit 905c515): camera-soc `test_rready_hold_lp` 2001 to 2008,
   `test_state_soak` 1001 to 1016, `test_random` and `test_reset_traffic` 3001 to 3004,
   doorbell-cam `test_rready_hold_lp` 2001 to 2008 and `test_state_soak` 1001 to 1060: 99 of
-  100 passed, doorbell-cam 1018 failing in the case decided above.
+  100 passed, doorbell-cam 1018 failing in the case decided above. A second sweep on the RTL
+  before this tree's self-refresh entry change (commit 7fa6de2): camera-soc `test_state_soak`
+  1021 to 1070, `test_rready_hold_lp` 2009 to 2030, `test_reset_traffic` 3005 to 3020;
+  doorbell-cam `test_state_soak` 1201 to 1380, `test_rready_hold_lp` 2009 to 2040,
+  `test_port_reset_quiesce` and `test_race_quiesce` 3001 to 3020 (350 runs): no RTL defect
+  found. Failures: the case decided above, before the model change (doorbell-cam 1203, 1279,
+  1325, 1341; camera-soc 1026 and 1033, so not doorbell-cam only); two testbench defects,
+  mended: the soak's row-hit window read REF_STATUS once per APB poll and missed a count at
+  the limit held only from the expiry to the forced REF (1226; it now samples the register's
+  value every cycle), and a port reset landing inside the hand-over of a burst to the driver
+  left that port's driver waiting for ever (1307); one open: doorbell-cam 1319 fails "no
+  power-down entry", because the schedule's only power-down gap began with a refresh owed
+  whose tRFC outlasted it (the power manager page has a power-down entry wait for owed
+  maintenance), and the schedule has no forced power-down gap. Not seen failing but the same
+  hazard: `test_reset_traffic` cancels its sequences the same way as the soak did; the soak's
+  per-port progress watchdog counts only ports with work open (1307 was caught by the global
+  watchdog after 280,000 cycles).
 - Built and not landed: clock gates of the interrupt block and the Q-channel state machines,
   the DFI datapath reading write data from the write buffer just in time for the write latency
   (line indexes instead of a 6-line FIFO of encoded lines: `fl_dfi_wr` 2,822 to 714 flop bits
@@ -370,20 +376,25 @@ Built but not landed, not built, or limits found:
   its extra-pulse rule off while either reset is high, so a destination reset released more
   than the synchronizer depth after the source reset (a spurious pulse, common cells page) is
   not caught.
-- Sign-off: `make pnr` fails, after five attempts (commits 32a03c0/7421e85, 6d75c21, fea828d,
-  ac65c25 and this tree; `doc/signoff.rst`). 17 of the 18 doorbell-cam units have a passing
-  layout of this tree's RTL, budgets and constraints (every net routed, no router DRC
-  violation, setup and hold met at WC and BC): this tree's runs of `fl_regs` (35,761 cells,
-  +616.8 ps WC), `fl_dfi` (30,347 cells, hold at BC +0.03 ps), `fl_axi_port` (23,368 cells,
-  +299.1 ps WC), `fl_rob` (17,164 cells, +498.2 ps WC; the fourth attempt's -67.4 ps to
-  `fwd_credit` is gone with the credit taken from the forward FIFO's level register),
-  `fl_sched`, `fl_power`, `fl_arb_admit` and `fl_rdq`, and the earlier runs of the units whose
-  RTL, budgets and constraints have not changed. `fl_wbuf` (60,529 cells and 9,764 flops at
+- Sign-off: `make pnr` fails, after six attempts (commits 32a03c0/7421e85, 6d75c21, fea828d,
+  ac65c25, 905c515 and this tree; `doc/signoff.rst`). With this tree's RTL, budgets and
+  constraints 9 of the 18 doorbell-cam units have a passing layout (every net routed, no
+  router DRC violation, setup and hold met at WC and BC): this tree's runs of `fl_power`
+  (1,362 cells, +569.1 ps WC) and `fl_refresh` (1,279 cells, +789.6 ps WC), and the earlier
+  runs of `fl_init`, `fl_arb`, `fl_arb_bw`, `fl_arb_admit`, both address mappers and
+  `fl_bank`. Eight passed on the tree of commit 905c515 (`fl_regs`, `fl_dfi`, `fl_axi_port`,
+  `fl_rob`, `fl_sched`, `fl_rdq`) or earlier (`fl_scrub`, `fl_wrq`) and were not run again:
+  this tree changes the RTL of `fl_rob` and `fl_dfi` (the reset indexes), and the
+  regenerated budgets move ports of `fl_axi_port`, `fl_dfi`,
+  `fl_power`, `fl_rdq`, `fl_regs`, `fl_rob`, `fl_sched`, `fl_scrub`, `fl_wbuf` and `fl_wrq` by
+  one logic level (30 ps; `cfg_ref_postpone_max` by four), within the worst slack those runs
+  had (+284.5 ps or more at WC) but not checked. `fl_wbuf` (60,529 cells and 9,764 flops at
   doorbell-cam, its line storage in flops, more than the 40,000 cells at which the statement
-  of work splits a layout) was placed, clock-tree synthesized and globally routed with no
-  negative setup slack in the flow's estimate (+255 ps), and its detailed routing was stopped
-  twice for memory beside the other routes (about 18 GB estimated for it alone on this 23 GB
-  machine), so it has no routed result. Camera-soc's unit budget files were not regenerated since the chip-facing ports got
+  of work splits a layout) was placed, clock-tree synthesized and globally routed (no negative
+  setup slack in the flow's estimate, +255 ps); its detailed routing, resumed alone on four
+  threads, needed 20.6 GB at its peak and left 18,486 violations after its first pass and
+  4,284 after its second (48 minutes); it was stopped in the third, at 4,118, to free the
+  machine for the suite, so it has no routed result. Camera-soc's unit budget files were not regenerated since the chip-facing ports got
   their own constraints, so `make -C syn place-<unit> PNR_CONFIG=camera_soc` judges those
   ports by the internal rule. `make synth` (camera-soc whole) was not run: estimated 6 hours
   of synthesis at the machine's load and about 18 GB for placement; the scheduler alone at
