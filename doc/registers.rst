@@ -13,7 +13,8 @@ The register tables are generated from the register description ``rtl/regs/fl_dd
 (SystemRDL; ``make regs`` also generates the C header ``sw/fl_ddrc_regs.h`` and the IP-XACT
 component ``rtl/regs/fl_ddrc_regs.xml`` from it). A field whose type differs from its register's
 carries its own. Reset gives one value where both shipped configurations agree, else
-``c:`` camera-soc and ``d:`` doorbell-cam. Bits that no field describes are reserved: write 0.
+``c:`` camera-soc and ``d:`` doorbell-cam. Bits that no field describes are reserved: write 0;
+they read 0, so a register's reset value is its whole word.
 
 Identification and control
 --------------------------

@@ -339,13 +339,13 @@ test_qch_reset_rule the Q-channel checker's device reset rule on (plusarg): port
 test_apply_range    out-of-range timing sets refused at apply (timing_err, active set kept)
 test_init_timing    tZQinit after the power-up ZQCL, tDLLK before the first column command
 test_sr_clock_stop  tCKSRE / tCKSRX around the DRAM clock stop with a fast PHY acknowledge
-test_regmap_rdl     every register of rtl/regs/fl_ddrc_regs.rdl through APB: reset values, RO,
-                    W1C/W1P, non-secure and secure writes (PPROT), tREFI = 0 at init_start,
+test_regmap_rdl     every register of rtl/regs/fl_ddrc_regs.rdl through APB: reset values
+                    (the whole word, reserved bits 0), RO (reserved bits 0), W1C/W1P, non-secure and secure writes (PPROT), tREFI = 0 at init_start,
                     PERF_CTRL.snapshot after traffic; its other rules run in three more
                     simulations from their own reset, side by side (each APB access costs the
                     same simulated time; each simulation holds about a quarter of them):
 test_regmap_rw      every RW field: two patterns, a random PSTRB, reserved encodings, absent
-                    fields read 0, shadowed map registers
+                    fields and reserved bits read 0, shadowed map registers
 test_regmap_pprot   every register read with PPROT[1] = 1 (with PPROT[0] or [2] too): served
 test_regmap_unmap   every unmapped word address and unaligned reads: PSLVERR, apb_err
 test_init_errors    unknown INIT_SEQ op (init_err), dfi_init_complete falling (phy_lost)

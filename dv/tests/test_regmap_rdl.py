@@ -7,7 +7,9 @@ at init_start, traffic and PERF_CTRL.snapshot), test_regmap_rw (RW fields),
 test_regmap_pprot (reads with every PPROT value) and test_regmap_unmap (unmapped and
 unaligned addresses); FlRegmapRdlTest.PARTS names the rules a module runs. The rules:
 - the model's constants (dv/model/fl_regmap.py) agree with the description's offsets and resets;
-- reset values: every described bit of every register, before initialization;
+- reset values: every bit of every register, before initialization (the page's reset value is
+  the whole word: reserved bits, those that no field describes, read 0);
+- reserved bits read 0 in every read of the RW and RO rules;
 - RW fields: two patterns written and read back, then a write with a random PSTRB (only the
   strobed bytes change); fields absent in the configuration read 0; a write at a shadowed map
   register changes its shadow register only;
@@ -94,9 +96,25 @@ class FlRegmapRdlTest(FlBaseTest):
         await self.apb.write(refi.offset, refi.reset)
 
     # ------------------------------------------------------------------ helpers
-    def expect_read(self, r):
-        """Value a read should return just after reset, over the described bits."""
-        return r.reset, r.mask(rd.RW, rd.RO, rd.W1C, rd.W1P) | self.absent_mask(r)
+    @staticmethod
+    def expect_read(r):
+        """Value a read should return just after reset: the fields' reset values (W1P and
+        absent fields 0), reserved bits 0."""
+        return r.reset
+
+    @staticmethod
+    def reserved_mask(r):
+        """Bits that no field describes (the page: reserved, write 0, read 0)."""
+        m = 0
+        for f in r.fields:
+            m |= f.mask
+        return ~m & 0xFFFFFFFF
+
+    def check_reserved_zero(self, r, got, where):
+        bits = got & self.reserved_mask(r)
+        if bits:
+            self.err(f"{where} {r.name} @{r.offset:#05x}: reserved bits {bits:#010x} read 1 "
+                     f"(read {got:#010x})")
 
     @staticmethod
     def absent_mask(r):
@@ -154,11 +172,11 @@ class FlRegmapRdlTest(FlBaseTest):
 
     async def check_reset_values(self):
         for r in self.regs:
-            want, mask = self.expect_read(r)
+            want = self.expect_read(r)
             got = await self.apb.read(r.offset)
-            if (got ^ want) & mask:
+            if got != want:
                 self.err(f"reset {r.name} @{r.offset:#05x}: {got:#010x}, expected {want:#010x} "
-                         f"(bits {mask:#010x})")
+                         f"(reserved bits {self.reserved_mask(r):#010x} read 0)")
 
     def rw_registers(self):
         return [r for r in self.regs if r.mask(rd.RW)]
@@ -178,6 +196,7 @@ class FlRegmapRdlTest(FlBaseTest):
                 value = keep | (pattern & (rw | absent))
                 await self.apb.write(r.offset, value)
                 got = await self.apb.read(rd_at)
+                self.check_reserved_zero(self.by_name[r.shadow] if r.shadow else r, got, "RW")
                 if (got ^ (pattern & rw)) & (rw | absent):
                     self.err(f"RW {r.name}: wrote {value:#010x}, read {got:#010x} at "
                              f"{rd_at:#05x} (RW bits {rw:#010x}, absent bits {absent:#010x})")
@@ -228,6 +247,8 @@ class FlRegmapRdlTest(FlBaseTest):
             before = await self.apb.read(r.offset)
             await self.refused(f"RO {r.name}", r.offset, ~before & 0xFFFFFFFF)
             after = await self.apb.read(r.offset)
+            self.check_reserved_zero(r, before, "RO")
+            self.check_reserved_zero(r, after, "RO")
             if after != before and r.name not in ("STATUS", "IRQ_STATUS"):
                 self.err(f"RO {r.name}: a refused write changed it ({before:#010x} -> "
                          f"{after:#010x})")
