@@ -1247,6 +1247,18 @@ the grants of other levels and the urgent grants between; the reference keeps th
 requester of each of the 16 levels. The same property is ``r_class_rr`` in
 ``fl_arb_pick_chk`` (active only with ARB.age_limit 0: test_arb_qos_fair's last phase).
 
+Proof of ``fl_skid`` (``dv/formal/fl_skid``, tasks ``prove_w4``, ``prove_w1``, ``cover_w4``;
+harness ``fl_skid_formal.sv``, the properties of the common cells page): two arbitrary words
+leave in order with their values, the held count is at most two and ``m_valid`` and ``s_ready``
+are its decodes, and the output holds while stalled. No unit instantiates ``fl_skid``, so no
+top-level test reaches it (known issues, README). Faults planted in copies, each failing both
+prove tasks: the skid register loaded in every cycle but the one it should be (``a_word_a``),
+the output loaded from the input instead of the skid register (``a_word_a``), the output not
+loaded at a pop with the input waiting (``a_m_valid_held``), the output loaded from the skid
+register without a pop (``a_m_data_stable``, ``a_s_ready_held``), and the output register also
+written when the skid register takes a word (``a_m_data_stable``). The first is the mutation
+table's row r01.
+
 Proofs of ``fl_power_qch`` and ``fl_arb_admit`` (``dv/formal``): planted faults in copies, run
 through the same harness, each failing its property: for ``fl_power_qch`` QACCEPTn falling
 without done (``a_accept_done``), QDENY with QACCEPTn low (``a_accept_deny_excl``,

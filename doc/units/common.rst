@@ -19,7 +19,8 @@ for synthesis or gate-level simulation).
 
 Bound checkers: ``dv/assertions/fl_<cell>_chk.sv``, bound to every instance by
 ``dv/assertions/fl_cells_bind.sv``. Formal proofs: ``dv/formal/fl_arb_rr``,
-``dv/formal/fl_fifo_sync``, ``dv/formal/fl_credit`` (see Verification below).
+``dv/formal/fl_fifo_sync``, ``dv/formal/fl_skid``, ``dv/formal/fl_credit`` (see Verification
+below).
 
 =================== ======================================================================
 Cell                Function
@@ -197,6 +198,11 @@ the sides. Latency one cycle; full throughput. When the output is stalled and fu
 word is taken into the skid register and ``s_ready`` drops in the next cycle; the skid word
 drains first.
 
+No unit of ``fl_ddrc`` instantiates it, at either configuration: it is there for a user of
+``fl_fifo_sync`` that must not have that FIFO's path from ``m_ready`` to ``s_ready``. Its bound
+checker therefore runs in no simulation of the suite; the formal proof (Verification below)
+checks the cell alone.
+
 fl_clk_gate
 ~~~~~~~~~~~
 
@@ -348,6 +354,10 @@ Formal (SymbiYosys, ``abc pdr``, unbounded proofs; run from the repository root)
 - ``sby -f dv/formal/fl_fifo_sync/fl_fifo_sync.sby``: DEPTH = 2, 3, 4, and 3 with ``CTRL_W`` 2
   and 4 with ``CTRL_W`` = ``WIDTH``; two arbitrary words leave in order with their values,
   level equals a push/pop counter, ``m_valid`` and ``s_ready`` match it.
+- ``sby -f dv/formal/fl_skid/fl_skid.sby``: WIDTH = 1 and 4; two arbitrary words leave in order
+  with their values, through the output register alone or through the skid register; the held
+  count (pushes minus pops) is at most two, ``m_valid`` and ``s_ready`` equal its decodes, and
+  ``m_valid`` and ``m_data`` hold while the output is stalled; a cover reaches two words held.
 - ``sby -f dv/formal/fl_credit/fl_credit.sby``: MAX = 1, 4, 5; count within 0..MAX and ``avail``
   consistent for any take/give; with legal usage assumed, count equals a reference counter.
 
@@ -368,4 +378,6 @@ their reason, which must end in FAIL (a counterexample) and are reported as KNOW
 
 ``read_slang`` does not honour the ``anyconst`` attribute, so the harnesses use free inputs with
 a stability assumption for the arbitrary constants. The harness properties are written as
-immediate assertions; each also exists as concurrent SVA in the cell's checker.
+immediate assertions; each also exists as concurrent SVA in the cell's checker. The harnesses of
+``fl_fifo_sync`` and ``fl_skid`` share one reference, ``dv/formal/common/fl_formal_fifo_ref.sv``
+(the count of words held and the two tracked words).

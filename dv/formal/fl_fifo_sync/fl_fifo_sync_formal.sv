@@ -1,13 +1,12 @@
 // fl_fifo_sync_formal: formal harness for fl_fifo_sync (read with read_slang).
 //
-// Two arbitrary words: val_a and val_b are free inputs held constant (read_slang
-// does not honour the anyconst attribute). When the environment pushes val_a
-// with pick_a high, that word is tracked as A; a later push of val_b with
-// pick_b high, while A is stored, is tracked as B. The harness counts the words
-// ahead of each tracked word; when that count is zero the word is at the head
-// and m_data must equal it, so A and B leave in order and with their values.
-// The level is checked against a push/pop counter. No assumption is made on
-// the source or sink behaviour. The same properties are concurrent SVA in
+// The reference (fl_formal_fifo_ref) counts the words stored and tracks two
+// arbitrary words A and B, B pushed after A (val_a and val_b are free inputs
+// held constant: read_slang does not honour the anyconst attribute). When a
+// tracked word is at the head and m_valid is high, m_data must equal it, so A
+// and B leave in order and with their values. The level is checked against the
+// reference's push/pop count. No assumption is made on the source or sink
+// behaviour. The same properties are concurrent SVA in
 // dv/assertions/fl_fifo_sync_chk.sv (reference-queue form).
 module fl_fifo_sync_formal #(
     parameter integer WIDTH  = 4,
@@ -27,7 +26,6 @@ module fl_fifo_sync_formal #(
 
     localparam integer LEVEL_W = $clog2(DEPTH + 1);
     localparam [LEVEL_W-1:0] LEVEL_ZERO = {LEVEL_W{1'b0}};
-    localparam [LEVEL_W-1:0] LEVEL_ONE = {{(LEVEL_W - 1) {1'b0}}, 1'b1};
     localparam integer DEPTH_I = DEPTH;
     localparam [LEVEL_W-1:0] LEVEL_FULL = DEPTH_I[LEVEL_W-1:0];
 
@@ -52,74 +50,48 @@ module fl_fifo_sync_formal #(
         .level  (level)
     );
 
+    wire               push;
+    wire               pop;
+    wire [LEVEL_W-1:0] model_level;
+    wire               a_in;
+    wire               b_in;
+    wire [LEVEL_W-1:0] a_ahead;
+    wire [LEVEL_W-1:0] b_ahead;
+    wire               a_head;
+    wire               b_head;
     reg                past_valid = 1'b0;
     reg  [  WIDTH-1:0] val_a_d;
     reg  [  WIDTH-1:0] val_b_d;
-    reg  [LEVEL_W-1:0] model_level;
-    reg                a_in;
-    reg                b_in;
-    reg  [LEVEL_W-1:0] a_ahead;
-    reg  [LEVEL_W-1:0] b_ahead;
-    wire               push;
-    wire               pop;
-    wire [LEVEL_W-1:0] ahead_at_push;
-    wire               push_a;
-    wire               push_b;
 
-    assign push          = s_valid && s_ready;
-    assign pop           = m_valid && m_ready;
-    assign ahead_at_push = pop ? model_level - LEVEL_ONE : model_level;
-    assign push_a        = push && pick_a && (s_data == val_a) && !a_in && !b_in;
-    assign push_b        = push && pick_b && (s_data == val_b) && a_in && !b_in;
+    assign push = s_valid && s_ready;
+    assign pop  = m_valid && m_ready;
+
+    fl_formal_fifo_ref #(
+        .WIDTH  (WIDTH),
+        .LEVEL_W(LEVEL_W)
+    ) u_ref (
+        .clk    (clk),
+        .rst    (rst),
+        .push   (push),
+        .pop    (pop),
+        .s_data (s_data),
+        .pick_a (pick_a),
+        .pick_b (pick_b),
+        .val_a  (val_a),
+        .val_b  (val_b),
+        .level  (model_level),
+        .a_in   (a_in),
+        .b_in   (b_in),
+        .a_ahead(a_ahead),
+        .b_ahead(b_ahead),
+        .a_head (a_head),
+        .b_head (b_head)
+    );
 
     always @(posedge clk) begin
         past_valid <= 1'b1;
         val_a_d    <= val_a;
         val_b_d    <= val_b;
-    end
-
-    always @(posedge clk) begin
-        if (rst) begin
-            model_level <= LEVEL_ZERO;
-        end else if (push && !pop) begin
-            model_level <= model_level + LEVEL_ONE;
-        end else if (pop && !push) begin
-            model_level <= model_level - LEVEL_ONE;
-        end
-    end
-
-    // Tracked word A: position from the head.
-    always @(posedge clk) begin
-        if (rst) begin
-            a_in    <= 1'b0;
-            a_ahead <= LEVEL_ZERO;
-        end else if (push_a) begin
-            a_in    <= 1'b1;
-            a_ahead <= ahead_at_push;
-        end else if (a_in && pop) begin
-            if (a_ahead == LEVEL_ZERO) begin
-                a_in <= 1'b0;
-            end else begin
-                a_ahead <= a_ahead - LEVEL_ONE;
-            end
-        end
-    end
-
-    // Tracked word B, pushed after A.
-    always @(posedge clk) begin
-        if (rst) begin
-            b_in    <= 1'b0;
-            b_ahead <= LEVEL_ZERO;
-        end else if (push_b) begin
-            b_in    <= 1'b1;
-            b_ahead <= ahead_at_push;
-        end else if (b_in && pop) begin
-            if (b_ahead == LEVEL_ZERO) begin
-                b_in <= 1'b0;
-            end else begin
-                b_ahead <= b_ahead - LEVEL_ONE;
-            end
-        end
     end
 
     // Environment
@@ -140,8 +112,8 @@ module fl_fifo_sync_formal #(
             a_level_bound : assert (model_level <= LEVEL_FULL);
             a_m_valid_level : assert (m_valid == (model_level != LEVEL_ZERO));
             a_s_ready_not_full : assert ((model_level == LEVEL_FULL) || s_ready);
-            a_word_a : assert (!(a_in && (a_ahead == LEVEL_ZERO) && m_valid) || (m_data == val_a));
-            a_word_b : assert (!(b_in && (b_ahead == LEVEL_ZERO) && m_valid) || (m_data == val_b));
+            a_word_a : assert (!(a_head && m_valid) || (m_data == val_a));
+            a_word_b : assert (!(b_head && m_valid) || (m_data == val_b));
         end
     end
 
@@ -149,7 +121,7 @@ module fl_fifo_sync_formal #(
     always @* begin
         if (past_valid && !rst) begin
             c_both_stored : cover (a_in && b_in);
-            c_b_at_head : cover (b_in && !a_in && (b_ahead == LEVEL_ZERO) && m_valid);
+            c_b_at_head : cover (b_head && !a_in && m_valid);
             c_full : cover (model_level == LEVEL_FULL);
         end
     end

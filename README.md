@@ -372,6 +372,10 @@ Built but not landed, not built, or limits found:
 - `test_qch_maint` accepts a scrubber write-back owed at a controller quiesce either in the
   drain or after the wake; the power manager page now has it after the wake, which the test
   does not require.
+- `fl_skid` (common cells, not instantiated in the shipped RTL): no output of `fl_ddrc` shows
+  a fault in it, and its bound checker `fl_skid_chk` runs in no simulation, so its properties
+  are not run in Verilator as the statement of work asks of a formal proof's properties; they
+  are proved on the cell alone by `dv/formal/fl_skid` (`make formal`).
 - `fl_sync_pulse` (common cells, not instantiated in the shipped RTL): its bound checker turns
   its extra-pulse rule off while either reset is high, so a destination reset released more
   than the synchronizer depth after the source reset (a spurious pulse, common cells page) is
