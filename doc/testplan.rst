@@ -340,7 +340,8 @@ test_apply_range    out-of-range timing sets refused at apply (timing_err, activ
 test_init_timing    tZQinit after the power-up ZQCL, tDLLK before the first column command
 test_sr_clock_stop  tCKSRE / tCKSRX around the DRAM clock stop with a fast PHY acknowledge
 test_regmap_rdl     every register of rtl/regs/fl_ddrc_regs.rdl through APB: reset values
-                    (the whole word, reserved bits 0), RO (reserved bits 0), W1C/W1P, non-secure and secure writes (PPROT), tREFI = 0 at init_start,
+                    (the whole word, reserved bits 0), RO (reserved bits 0), W1C/W1P,
+                    non-secure and secure writes (PPROT), tREFI = 0 at init_start,
                     PERF_CTRL.snapshot after traffic; its other rules run in three more
                     simulations from their own reset, side by side (each APB access costs the
                     same simulated time; each simulation holds about a quarter of them):

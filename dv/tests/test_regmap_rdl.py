@@ -97,12 +97,6 @@ class FlRegmapRdlTest(FlBaseTest):
 
     # ------------------------------------------------------------------ helpers
     @staticmethod
-    def expect_read(r):
-        """Value a read should return just after reset: the fields' reset values (W1P and
-        absent fields 0), reserved bits 0."""
-        return r.reset
-
-    @staticmethod
     def reserved_mask(r):
         """Bits that no field describes (the page: reserved, write 0, read 0)."""
         m = 0
@@ -172,7 +166,7 @@ class FlRegmapRdlTest(FlBaseTest):
 
     async def check_reset_values(self):
         for r in self.regs:
-            want = self.expect_read(r)
+            want = r.reset  # W1P and absent fields 0, reserved bits 0
             got = await self.apb.read(r.offset)
             if got != want:
                 self.err(f"reset {r.name} @{r.offset:#05x}: {got:#010x}, expected {want:#010x} "
