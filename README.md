@@ -477,15 +477,8 @@ Built but not landed, not built, or limits found:
   line of a lost write still in its drain queue (false data errors; `test_state_soak` sends a
   reset port's first write to a scratch line).
 - Register description: the generated C header and IP-XACT carry camera-soc reset values only;
-  IP-XACT shows write-1-to-pulse fields as read-write volatile; `test_regmap_rdl` does not check
-  reserved bits.
+  IP-XACT shows write-1-to-pulse fields as read-write volatile.
 - Performance counters: the register map does not define a row hit or miss; the RTL counts every
   queued entry that saw its row closed as a miss.
-- `.ci/run` takes 56 minutes (the `.ci/run` of 905c515, which passed, beside layout runs;
-  39.4 minutes for c6bd3cb on a quiet machine), against the statement of work's aim of half an
-  hour. Its longest path is `make test` (41.4 minutes: the camera-soc build, then the longest
-  camera-soc simulations); `make coverage` follows it. The suite's simulations take about 200
-  minutes of processor time on 8 cores, so the aim needs shorter simulations, not only a
-  better order (not done).
 - Next-release features not built: per-bank refresh, a second channel with interleaving,
   inline ECC.
