@@ -7,7 +7,9 @@
 // each tracked word the reference counts the words ahead of it; a_head and
 // b_head are high while that count is zero, where a store that keeps order and
 // values shows that word at its output. val_a, val_b, pick_a and pick_b are
-// free inputs of the harness (val_a and val_b held constant by assumption).
+// free inputs of the harness; the reference assumes val_a and val_b constant
+// (read_slang does not honour the anyconst attribute), since a tracked word is
+// compared with them for as long as it is held.
 module fl_formal_fifo_ref #(
     parameter integer WIDTH   = 4,
     parameter integer LEVEL_W = 2
@@ -39,12 +41,29 @@ module fl_formal_fifo_ref #(
     wire [LEVEL_W-1:0] ahead_at_push;
     wire               push_a;
     wire               push_b;
+    reg                past_valid = 1'b0;
+    reg  [  WIDTH-1:0] val_a_d;
+    reg  [  WIDTH-1:0] val_b_d;
 
     assign ahead_at_push = pop ? level - LEVEL_ONE : level;
     assign push_a        = push && pick_a && (s_data == val_a) && !a_in && !b_in;
     assign push_b        = push && pick_b && (s_data == val_b) && a_in && !b_in;
     assign a_head        = a_in && (a_ahead == LEVEL_ZERO);
     assign b_head        = b_in && (b_ahead == LEVEL_ZERO);
+
+    // The tracked values are arbitrary constants.
+    always @(posedge clk) begin
+        past_valid <= 1'b1;
+        val_a_d    <= val_a;
+        val_b_d    <= val_b;
+    end
+
+    always @* begin
+        if (past_valid) begin
+            m_val_a_const : assume (val_a == val_a_d);
+            m_val_b_const : assume (val_b == val_b_d);
+        end
+    end
 
     always @(posedge clk) begin
         if (rst) begin

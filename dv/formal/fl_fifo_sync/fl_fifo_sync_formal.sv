@@ -2,7 +2,7 @@
 //
 // The reference (fl_formal_fifo_ref) counts the words stored and tracks two
 // arbitrary words A and B, B pushed after A (val_a and val_b are free inputs
-// held constant: read_slang does not honour the anyconst attribute). When a
+// that the reference assumes constant). When a
 // tracked word is at the head and m_valid is high, m_data must equal it, so A
 // and B leave in order and with their values. The level is checked against the
 // reference's push/pop count. No assumption is made on the source or sink
@@ -60,8 +60,6 @@ module fl_fifo_sync_formal #(
     wire               a_head;
     wire               b_head;
     reg                past_valid = 1'b0;
-    reg  [  WIDTH-1:0] val_a_d;
-    reg  [  WIDTH-1:0] val_b_d;
 
     assign push = s_valid && s_ready;
     assign pop  = m_valid && m_ready;
@@ -90,18 +88,12 @@ module fl_fifo_sync_formal #(
 
     always @(posedge clk) begin
         past_valid <= 1'b1;
-        val_a_d    <= val_a;
-        val_b_d    <= val_b;
     end
 
     // Environment
     always @* begin
         if (!past_valid) begin
             m_reset : assume (rst);
-        end
-        if (past_valid) begin
-            m_val_a_const : assume (val_a == val_a_d);
-            m_val_b_const : assume (val_b == val_b_d);
         end
     end
 

@@ -41,8 +41,6 @@ module fl_skid_formal #(
     wire              a_head;
     wire              b_head;
     reg               past_valid = 1'b0;
-    reg  [ WIDTH-1:0] val_a_d;
-    reg  [ WIDTH-1:0] val_b_d;
     reg               stall_d;
     reg  [ WIDTH-1:0] m_data_d;
 
@@ -86,8 +84,6 @@ module fl_skid_formal #(
 
     always @(posedge clk) begin
         past_valid <= 1'b1;
-        val_a_d    <= val_a;
-        val_b_d    <= val_b;
         stall_d    <= !rst && m_valid && !m_ready;
         m_data_d   <= m_data;
     end
@@ -96,10 +92,6 @@ module fl_skid_formal #(
     always @* begin
         if (!past_valid) begin
             m_reset : assume (rst);
-        end
-        if (past_valid) begin
-            m_val_a_const : assume (val_a == val_a_d);
-            m_val_b_const : assume (val_b == val_b_d);
         end
     end
 
