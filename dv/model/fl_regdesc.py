@@ -60,6 +60,14 @@ class Register:
                 v |= f.reset << f.lsb
         return v
 
+    @property
+    def reserved_bits(self):
+        """Bits that no field describes, present or absent: reserved (write 0, read 0)."""
+        m = 0
+        for f in self.fields:
+            m |= f.mask
+        return ~m & 0xFFFFFFFF
+
     def mask(self, *access):
         """Bits of the present fields with one of the access types."""
         m = 0

@@ -96,16 +96,8 @@ class FlRegmapRdlTest(FlBaseTest):
         await self.apb.write(refi.offset, refi.reset)
 
     # ------------------------------------------------------------------ helpers
-    @staticmethod
-    def reserved_mask(r):
-        """Bits that no field describes (the page: reserved, write 0, read 0)."""
-        m = 0
-        for f in r.fields:
-            m |= f.mask
-        return ~m & 0xFFFFFFFF
-
     def check_reserved_zero(self, r, got, where):
-        bits = got & self.reserved_mask(r)
+        bits = got & r.reserved_bits
         if bits:
             self.err(f"{where} {r.name} @{r.offset:#05x}: reserved bits {bits:#010x} read 1 "
                      f"(read {got:#010x})")
@@ -170,7 +162,7 @@ class FlRegmapRdlTest(FlBaseTest):
             got = await self.apb.read(r.offset)
             if got != want:
                 self.err(f"reset {r.name} @{r.offset:#05x}: {got:#010x}, expected {want:#010x} "
-                         f"(reserved bits {self.reserved_mask(r):#010x} read 0)")
+                         f"(reserved bits {r.reserved_bits:#010x} read 0)")
 
     def rw_registers(self):
         return [r for r in self.regs if r.mask(rd.RW)]
