@@ -228,19 +228,19 @@ by write-queue hits below the drain watermark. Reads alone on one doorbell-cam p
 6.6 bytes per cycle, near the port's ROB cap of 8 lines over the read latency, which bounds the
 copy's read half.
 
-Verification figures (from the `.ci/run` of commit c8473e1, this tree, in a fresh clone of main
-with an empty HOME on this 8-core machine with nothing else running, 15:38 to 15:59 UTC on
-2026-12-22; every stage passed, exit status 0):
+Verification figures (from the `.ci/run` of commit 08fef8b, in a fresh clone of main with an
+empty HOME on this 8-core machine with nothing else running, 17:50 to 18:12 UTC on 2026-12-22;
+every stage passed, exit status 0; the next commit changes only these figures):
 
 | Figure | Value | Make target |
 |---|---|---|
-| Top-level suite, both configurations | 205 simulations: 202 passed, 0 failed, 3 known failures; 74 model unit tests passed (15.5 min) | `make test` |
+| Top-level suite, both configurations | 205 simulations: 202 passed, 0 failed, 3 known failures; 74 model unit tests passed (14.9 min) | `make test` |
 | Write buffer unit testbench (pyuvm) | 10 of 10 (5 per configuration) | `make test` |
 | RTL line / branch / toggle coverage, both configurations merged | 99.3 % (1,974 of 1,988) / 98.7 % (1,330 of 1,348) / 96.7 % (289,151 of 298,998; no target) | `make coverage` |
 | Test plan cover points | 104 of 104 bins hit (`fl.refresh.postponed` 0 to 8 included) | `make coverage` |
-| Formal proofs (arbiters and the per-class round robin, FIFOs, the register slice, credit counter, ROB free list, Q-channel state machine, read admission at both configurations' sizes) | 52 tasks, all complete proofs (61 s, two at a time beside the suite) | `make formal` |
-| Mutation check (30 one-line faults in copies, deliberate test bugs; drawn on commit cdd7e85, a row in every unit folder; m17 moved to the line that now holds its function; and rows r01, r02, two faults outside the draw that passed every test on commit c1b21ae) | 31 killed (29 of the 30 drawn, r01, r02), 1 waived (m06), no open survivor; 455 s, three copies at a time beside the suite | `make mutants` |
-| `.ci/run` (lint, elab, test, coverage, formal, mutants) | every stage passed, 21.6 min | `.ci/run` |
+| Formal proofs (arbiters and the per-class round robin, FIFOs, the register slice, credit counter, ROB free list, Q-channel state machine, read admission at both configurations' sizes) | 52 tasks, all complete proofs (62 s, two at a time beside the suite) | `make formal` |
+| Mutation check (30 one-line faults in copies, deliberate test bugs; drawn on commit cdd7e85, a row in every unit folder; m17 moved to the line that now holds its function; and rows r01, r02, two faults outside the draw that passed every test on commit c1b21ae) | 31 killed (29 of the 30 drawn, r01, r02), 1 waived (m06), no open survivor; 437 s, three copies at a time beside the suite | `make mutants` |
+| `.ci/run` (lint, elab, test, coverage, formal, mutants) | every stage passed, 21.1 min | `.ci/run` |
 
 What the coverage figures count (`make coverage`, from the data of `make test`, RTL files only,
 points of one source position merged over instances and configurations): line, Verilator's line
